@@ -1,0 +1,66 @@
+// =============================================================================
+// wtt_div_serial_checker.sv : serial divider handshake assertions
+// =============================================================================
+
+module wtt_div_serial_checker #(
+    parameter int unsigned NWidth = 97,
+    parameter int unsigned DWidth = 34
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              start,
+    input logic              busy,
+    input logic              done,
+    input logic [NWidth-1:0] quotient,
+    input logic [DWidth-1:0] remainder
+);
+
+  localparam int unsigned Segments = (DWidth + 32) / 32;
+  localparam int unsigned Latency = NWidth * Segments + 1;
+
+  logic [15:0] chk_count_q;
+
+  // cycles since the accepted start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_count_q <= '0;
+    end else if (start && !busy) begin
+      chk_count_q <= 16'd1;
+    end else if (busy) begin
+      chk_count_q <= chk_count_q + 1'b1;
+    end
+  end
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  a_done_ends_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy));
+
+  a_start_sets_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy);
+
+  a_done_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> chk_count_q == 16'(Latency));
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && !start |=> $stable(
+      quotient
+  ) && $stable(
+      remainder
+  ));
+
+endmodule
+
+bind wtt_div_serial wtt_div_serial_checker #(
+    .NWidth(NWidth),
+    .DWidth(DWidth)
+) u_div_serial_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (start),
+    .busy     (busy),
+    .done     (done),
+    .quotient (quotient),
+    .remainder(remainder)
+);
