@@ -31,12 +31,9 @@ package wtt_pkg;
   localparam longint unsigned NsPerSec = 64'd1_000_000_000;
   localparam longint unsigned LsbPerSec = 64'd65_536_000_000_000;  // 10^9 x 2^16
 
-  // One local clock period, one character and one bit, in 2^-16 ns
+  // One local clock period and one character, in 2^-16 ns
   localparam int unsigned PeriodLsb = 122_880;
   localparam int unsigned CharLsb = 61_440;
-  localparam int unsigned BitLsb = 6_144;
-  localparam int unsigned PeriodNs = 1;
-  localparam int unsigned PeriodFrac = 57_344;  // 0.875 ns
 
   typedef struct packed {
     logic [SecWidth-1:0]  sec;
