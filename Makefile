@@ -1,0 +1,79 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, models and synthesis
+# =============================================================================
+
+SHELL   := /bin/bash
+BUILD   ?= build
+RTL_F   := rtl/wtt.f
+SVA_F   := rtl/wtt_sva.f
+VLT     := rtl/wtt_lint.vlt
+TOP     := wtt_core
+
+# Shipped builds: name and parameter overrides
+BUILD_NAMES := default no_port1 no_pps no_events minimal short_ratio
+PARAMS_default     :=
+PARAMS_no_port1    := Port1En=0
+PARAMS_no_pps      := PpsEn=0
+PARAMS_no_events   := EventsEn=0
+PARAMS_minimal     := Port1En=0 PpsEn=0 EventsEn=0
+PARAMS_short_ratio := DdmtdLog2N=10
+
+RTL_FILES := $(shell cat $(RTL_F))
+vparams = $(addprefix -G,$(PARAMS_$(1)))
+sparams = $(addprefix -G ,$(PARAMS_$(1)))
+
+.PHONY: all lint elab test model synth pnr clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every shipped build
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(BUILD_NAMES))
+	@echo "lint passed: $(BUILD_NAMES)"
+
+lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(VLT) -f $(RTL_F) $(call vparams,$*)
+	slang --quiet --top $(TOP) $(call sparams,$*) $(RTL_FILES)
+
+# -----------------------------------------------------------------------------
+# Elaboration: no latch, combinational loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILD_NAMES))
+	@echo "elab passed: $(BUILD_NAMES)"
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --top $(TOP) $(call sparams,$*) $(RTL_FILES); \
+	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert -noinit"
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+
+include dv/dv.mk
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+
+model:
+	command -v rumur >/dev/null || { apt-get update -qq && apt-get install -y -qq rumur; }
+	sh dv/model/run.sh $(BUILD)/model
+
+# -----------------------------------------------------------------------------
+# Synthesis and timing, outside CI
+# -----------------------------------------------------------------------------
+
+synth:
+	bash syn/run.sh synth $(BUILD)/syn
+
+pnr:
+	bash syn/run.sh pnr $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

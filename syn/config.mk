@@ -1,0 +1,27 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for wtt_core on ASAP7
+# =============================================================================
+
+SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = wtt_core
+export DESIGN_NICKNAME    = wtt_core
+export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/wtt.f))
+export SDC_FILE           = $(REPO_DIR)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.55
