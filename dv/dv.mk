@@ -1,0 +1,64 @@
+# =============================================================================
+# dv.mk : top-level testbench build and test runs
+# =============================================================================
+
+DV_DIR      := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+BUILD       ?= build
+LOG2N       ?= 10
+SEED        ?= 1
+TEST        ?=
+DV_RTL_F    ?= rtl/wtt.f rtl/wtt_sva.f
+DV_JOBS     ?= $(shell nproc)
+DV_COPT     ?= -O2
+DV_BIN_DIR  := $(BUILD)/dv_n$(LOG2N)
+DV_BIN      := $(DV_BIN_DIR)/Vwtt_tb_top
+DV_LOG_DIR  := $(BUILD)/dv_logs_n$(LOG2N)
+
+DV_SRCS := \
+  $(DV_DIR)/ref/wtt_ref_pkg.sv \
+  $(DV_DIR)/ref/wtt_ref_servo_pkg.sv \
+  $(DV_DIR)/tb/wtt_tb_pkg.sv \
+  $(DV_DIR)/bfm/wtt_vcxo_bfm.sv \
+  $(DV_DIR)/bfm/wtt_link_bfm.sv \
+  $(DV_DIR)/bfm/wtt_traffic_bfm.sv \
+  $(DV_DIR)/bfm/wtt_apb_bfm.sv \
+  $(DV_DIR)/tb/wtt_truetime_mon.sv \
+  $(DV_DIR)/tb/wtt_tb_node.sv \
+  $(DV_DIR)/tb/wtt_tb_top.sv
+
+DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
+  $(DV_DIR)/tests/wtt_tests_loop.svh $(DV_DIR)/tests/wtt_tests_periph.svh \
+  $(DV_DIR)/tests/wtt_tests_extra.svh
+
+DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
+  --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) \
+  -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT)
+
+# Flops start at zero; random_init and lines of tests.list that say so start
+# every flop at a random value (+verilator+rand+reset+2)
+DV_RUN_ARGS ?= +verilator+rand+reset+0 +CSV_DIR=$(DV_LOG_DIR)
+
+.PHONY: dv-build test speed
+
+dv-build: $(DV_BIN)
+
+$(DV_BIN): $(DV_SRCS) $(DV_INCS) $(shell cat $(DV_RTL_F) 2>/dev/null) $(DV_RTL_F)
+	@mkdir -p $(DV_BIN_DIR)
+	verilator $(DV_VFLAGS) -Mdir $(DV_BIN_DIR) $(addprefix -f ,$(DV_RTL_F)) $(DV_SRCS) > $(DV_BIN_DIR)/build.log 2>&1 \
+	  || { tail -40 $(DV_BIN_DIR)/build.log; exit 1; }
+
+ifeq ($(TEST),)
+test: $(DV_BIN)
+	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) $(DV_DIR)/tests.list \
+	  $(DV_DIR)/known_issues.list $(DV_JOBS) "$(DV_RUN_ARGS)"
+else
+test: $(DV_BIN)
+	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) "$(TEST) $(SEED)" \
+	  $(DV_DIR)/known_issues.list 1 "$(DV_RUN_ARGS)"
+endif
+
+speed: $(DV_BIN)
+	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) "speed $(SEED)" \
+	  $(DV_DIR)/known_issues.list 1 "$(DV_RUN_ARGS)"
+	@awk '/^SPEED cycles/ {c=$$3} /^WALL/ {w=$$2} END {if (w > 0) printf "%d local-clock cycles in %.1f s: %.0f cycles/s\n", c, w, c / w}' \
+	  $(DV_LOG_DIR)/speed_$(SEED).log

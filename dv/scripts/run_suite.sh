@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_suite.sh : run top-level tests, print one summary line
+# =============================================================================
+# Usage: run_suite.sh BIN LOGDIR LIST|"NAME SEED" KNOWN JOBS "RUNARGS"
+set -u
+bin=$1
+logdir=$2
+list=$3
+known=$4
+jobs=$5
+runargs=$6
+mkdir -p "$logdir"
+
+if [ -f "$list" ]; then
+  entries=$(grep -v '^\s*#' "$list" | awk 'NF >= 1 {if (NF < 2) $2 = 1; print}')
+else
+  entries=$list
+fi
+
+run_one() {
+  local name=$1 seed=$2 log="$logdir/$1_$2.log" start end rc
+  shift 2
+  start=$(date +%s.%N)
+  "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" $runargs "$@" > "$log" 2>&1
+  rc=$?
+  end=$(date +%s.%N)
+  awk -v a="$start" -v b="$end" 'BEGIN {printf "WALL %.2f\n", b - a}' >> "$log"
+  echo "EXIT $rc" >> "$log"
+}
+export -f run_one
+export bin logdir runargs
+echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"'
+
+passed=0
+failed=0
+blocking=0
+while read -r name seed _; do
+  [ -z "$name" ] && continue
+  log="$logdir/${name}_${seed}.log"
+  wall=$(awk '/^WALL/ {printf "%.1f", $2}' "$log")
+  if grep -q "^EXIT 0$" "$log" && grep -q "^TEST $name SEED $seed PASS$" "$log"; then
+    passed=$((passed + 1))
+    echo "PASS  $name seed $seed (${wall} s)"
+  else
+    failed=$((failed + 1))
+    reason=$(awk -v n="$name" '$1 == n {$1 = ""; sub(/^ /, ""); print; exit}' "$known" 2>/dev/null)
+    if [ -n "$reason" ]; then
+      echo "KNOWN $name seed $seed (${wall} s): $reason"
+    else
+      blocking=$((blocking + 1))
+      echo "FAIL  $name seed $seed (${wall} s), log $log"
+    fi
+  fi
+done <<< "$entries"
+echo "$passed passed, $failed failed"
+[ "$blocking" -eq 0 ]
