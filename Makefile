@@ -22,7 +22,7 @@ RTL_FILES := $(shell cat $(RTL_F))
 vparams = $(addprefix -G,$(PARAMS_$(1)))
 sparams = $(addprefix -G ,$(PARAMS_$(1)))
 
-.PHONY: all lint elab test model synth pnr clean
+.PHONY: all lint elab test unit model synth pnr clean
 
 all: lint elab test
 
@@ -56,6 +56,12 @@ elab-%:
 # -----------------------------------------------------------------------------
 
 include dv/dv.mk
+include dv/unit/unit.mk
+
+# The suite runs the unit benches first; a single TEST runs alone
+ifeq ($(TEST),)
+test: unit
+endif
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

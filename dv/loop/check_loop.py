@@ -1,0 +1,488 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_loop.py : logged servo behaviour against the loop model
+# =============================================================================
+
+import argparse
+import os
+import sys
+import tempfile
+
+import numpy as np
+
+import wtt_loop_model as lm
+
+
+def parse_gain(text):
+    mant, shift = text.split(":")
+    return (int(mant, 0), int(shift, 0))
+
+
+# =============================================================================
+# Per-update gains: the word step of each update against the PI law
+# =============================================================================
+
+def clamp31(v):
+    return max(-(1 << 31), min((1 << 31) - 1, v))
+
+
+def check_updates(rows, params, rep):
+    fki = lm.gain_value(*params.freq_ki)
+    fkp = lm.gain_value(*params.freq_kp)
+    pki = lm.gain_value(*params.phase_ki)
+    pkp = lm.gain_value(*params.phase_kp)
+    word = lm.DAC_NOMINAL
+    y_prev = None
+    e_prev = 0
+    in_phase = False
+    step_possible = False
+    worst = 0.0
+    checked = 0
+    bad = 0
+    for i, r in enumerate(rows):
+        nxt = rows[i + 1] if i + 1 < len(rows) else None
+        rails = word in (0, lm.DAC_MAX) or r.dac_word in (0, lm.DAC_MAX)
+
+        # Frequency loop: one load per update
+        if r.kind == "D" and r.state in (lm.STATE_FREQ, lm.STATE_STEP):
+            if y_prev is not None or params.freq_kp[0] == 0:
+                expect = fki * r.freq_error + fkp * (r.freq_error - (y_prev or 0))
+                err = (r.dac_word - word) - expect
+                # A reset between two rows is not logged: the first update of
+                # an acquisition may start from the nominal word
+                if y_prev is None and i > 0 and rows[i - 1].state != r.state:
+                    from_reset = (r.dac_word - lm.DAC_NOMINAL) - expect
+                    if abs(from_reset) < abs(err):
+                        err = from_reset
+                if not rails:
+                    checked += 1
+                    worst = max(worst, abs(err))
+                    if abs(err) > 2.0:
+                        bad += 1
+                        if bad <= 5:
+                            rep.fail(f"{r.time_ns:.0f} ns: frequency update y {r.freq_error} moved "
+                                     f"the word by {r.dac_word - word}, PI law {expect:.1f}")
+            y_prev = r.freq_error
+        if r.state != lm.STATE_STEP and r.state != lm.STATE_FREQ:
+            y_prev = None
+
+        # Phase loop: a valid record moves the word once, a large one never
+        if r.kind == "X" and r.state in (lm.STATE_STEP, lm.STATE_PHASE) and not r.coarse:
+            entering = r.state == lm.STATE_STEP or not in_phase
+            large = abs(r.offset) > params.step_thresh
+            loaded = nxt is not None and nxt.kind == "D"
+            if r.state == lm.STATE_PHASE and large and loaded and nxt.state == lm.STATE_PHASE:
+                rep.fail(f"{r.time_ns:.0f} ns: record with offset {r.offset} above the step "
+                         "threshold moved the word")
+            if large:
+                step_possible = True
+            if not large and loaded and nxt.state == lm.STATE_PHASE:
+                e = clamp31(-r.offset)
+                if entering:
+                    e_prev = 0
+                expect = pki * e + pkp * (e - e_prev)
+                err = (nxt.dac_word - r.dac_word) - expect
+                # A step after a run of large records is not logged: it
+                # restarts the phase loop bumplessly, as at an entry
+                if step_possible:
+                    restart = (nxt.dac_word - r.dac_word) - (pki * e + pkp * e)
+                    if abs(restart) < abs(err):
+                        err = restart
+                step_possible = False
+                if nxt.dac_word not in (0, lm.DAC_MAX) and r.dac_word not in (0, lm.DAC_MAX):
+                    checked += 1
+                    worst = max(worst, abs(err))
+                    if abs(err) > 2.0:
+                        bad += 1
+                        if bad <= 5:
+                            rep.fail(f"{r.time_ns:.0f} ns: record offset {r.offset} moved the word "
+                                     f"by {nxt.dac_word - r.dac_word}, PI law {expect:.1f}")
+                e_prev = e
+                in_phase = True
+            elif not large and r.state == lm.STATE_PHASE and nxt is not None and nxt.kind == "X":
+                rep.fail(f"{r.time_ns:.0f} ns: valid record with offset {r.offset} did not load "
+                         "the word")
+        if r.state not in (lm.STATE_STEP, lm.STATE_PHASE):
+            in_phase = False
+        word = r.dac_word
+    rep.info(f"per-update PI law: {checked} updates, worst word error {worst:.2f} codes "
+             f"(quantization bound 2)")
+    if bad == 0 and checked > 0:
+        rep.ok("every update follows the PI law within the quantization bound")
+    elif checked == 0:
+        rep.info("no update to check")
+
+
+# =============================================================================
+# Frequency acquisition: updates to FREQ_LOCK
+# =============================================================================
+
+def freq_segments(rows):
+    segs = []
+    cur = []
+    for r in rows:
+        if r.kind == "D" and r.state == lm.STATE_FREQ:
+            cur.append(r)
+        elif cur and r.state != lm.STATE_FREQ:
+            segs.append((cur, r.state == lm.STATE_STEP and r.freq_lock == 1))
+            cur = []
+    if cur:
+        segs.append((cur, False))
+    return segs
+
+
+def check_freq(rows, params, rep, rng):
+    step_y = [r.freq_error for r in rows if r.kind == "D" and r.state == lm.STATE_STEP]
+    noise = params.freq_noise or (float(np.std(step_y)) if len(step_y) >= 8 else 4.0e5)
+    rep.info(f"frequency noise per update {noise * lm.FREQ_UNIT * 1e6:.3f} ppm")
+    word = lm.DAC_NOMINAL
+    index = {id(r): i for i, r in enumerate(rows)}
+    for seg, locked in freq_segments(rows):
+        first = seg[0]
+        i = index[id(first)]
+        w0 = rows[i - 1].dac_word if i > 0 else word
+        y0 = first.freq_error
+        if any(r.dac_word in (0, lm.DAC_MAX) for r in seg):
+            rep.info(f"{first.time_ns:.0f} ns: acquisition at a rail, not compared with the model")
+            continue
+        if abs(y0) < params.freq_thresh:
+            continue
+        if not locked:
+            rep.info(f"{first.time_ns:.0f} ns: acquisition of {len(seg)} updates ended without "
+                     "FREQ_LOCK")
+            continue
+        steps = max(4 * len(seg), 60)
+        worst = 0
+        for lag in (0.0, 0.2):
+            seen = lm.simulate_freq(params, y0, w0, steps, noise, rng, lag)
+            done = lm.updates_to_lock(seen, params.freq_thresh, params.freq_lock_run)
+            worst = max(worst, float(np.quantile(done, 0.999)))
+        bound = int(np.ceil(1.25 * worst)) + 2
+        text = (f"{first.time_ns:.0f} ns: FREQ_LOCK after {len(seg)} updates from "
+                f"{y0 * lm.FREQ_UNIT * 1e6:.2f} ppm, model bound {bound}")
+        if len(seg) > bound:
+            rep.fail(text)
+        else:
+            rep.ok(text)
+
+
+# =============================================================================
+# Phase loop: step response envelope and steady state
+# =============================================================================
+
+def phase_stretches(rows, step_thresh):
+    """Records from a PHASE entry to the last record before PHASE is left."""
+    out = []
+    cur = []
+    for r in rows:
+        if r.kind != "X":
+            if cur and r.state not in (lm.STATE_PHASE, lm.STATE_STEP):
+                out.append(cur)
+                cur = []
+            continue
+        if r.state == lm.STATE_STEP:
+            if cur:
+                out.append(cur)
+            cur = [r]
+        elif r.state == lm.STATE_PHASE:
+            # A large offset in PHASE is a disturbance the model does not know
+            # (master step): the stretch ends before it
+            if not r.coarse and abs(r.offset) > step_thresh:
+                if cur:
+                    out.append(cur)
+                cur = []
+                continue
+            cur.append(r)
+        elif cur:
+            out.append(cur)
+            cur = []
+    if cur:
+        out.append(cur)
+    return [s for s in out if sum(1 for r in s if r.state == lm.STATE_PHASE) >= 10]
+
+
+def check_phase(rows, params, rep, rng, targets):
+    stretches = phase_stretches(rows, params.step_thresh)
+    if not stretches:
+        rep.info("no PHASE stretch of 10 records or more")
+        return
+    for recs in stretches:
+        # Entry: the record that left STEP, or the first one after a step
+        if recs[0].state == lm.STATE_STEP and abs(recs[0].offset) > params.step_thresh:
+            recs = recs[1:]
+        seq0 = recs[0].seq
+        steps = (recs[-1].seq - seq0) % 65536 + 1
+        valid = np.zeros(steps, dtype=bool)
+        logged = np.zeros(steps)
+        words = np.full(steps, np.nan)
+        for r in recs:
+            n = (r.seq - seq0) % 65536
+            words[n] = r.dac_word
+            if not r.coarse:
+                valid[n] = True
+                logged[n] = r.offset
+        w0 = recs[0].dac_word
+        x0 = recs[0].offset
+        g = params.code_offset
+
+        # Plant: the offset moves by g x (word - w_eq) per interval, with the
+        # word of the record `delay` intervals back (identified from the log)
+        after = np.full(steps, np.nan)
+        for r in recs[1:]:
+            after[(r.seq - seq0) % 65536 - 1] = r.dac_word
+        for n in range(steps):
+            if np.isnan(after[n]):
+                after[n] = after[n - 1] if n else w0
+        pairs = [n for n in range(steps - 1) if valid[n] and valid[n + 1]]
+        if len(pairs) < 5:
+            rep.info(f"seq {seq0}: too few consecutive records for the plant")
+            continue
+        dx = np.array([logged[n + 1] - logged[n] for n in pairs])
+
+        # Words loaded before the entry, from every row of the log
+        t0 = recs[0].time_ns
+        interval_ns = params.interval_s * 1e9
+        history = []
+        for k in range(-10, 0):
+            t = t0 + k * interval_ns
+            before = [r.dac_word for r in rows if r.time_ns <= t]
+            history.append(before[-1] if before else lm.DAC_NOMINAL)
+        history[-1] = w0
+
+        def word_of(k):
+            return after[k] if k >= 0 else history[len(history) + k]
+
+        best = None
+        for d in range(0, 9):
+            for f in (0.0, 0.25, 0.5, 0.75):
+                wa = np.array([f * word_of(n - d - 1) + (1 - f) * word_of(n - d) for n in pairs])
+                w_eq_d = float(np.median(wa - dx / g))
+                cost = float(np.sum((dx - g * (wa - w_eq_d)) ** 2))
+                if best is None or cost < best[0]:
+                    best = (cost, d, f, wa, w_eq_d)
+        _, delay, frac, wa, w_eq = best
+        fit = np.polyfit(wa, dx, 1) if np.ptp(wa) * g > 50.0 * lm.LSB_PER_PS else None
+        # Whatever the plant law leaves unexplained (measurement noise of both
+        # ends, VCXO noise, word history before the entry) is plant noise
+        resid = dx - g * (wa - w_eq)
+        plant_sigma = float(np.std(resid))
+        noise = params.meas_noise_ps * lm.LSB_PER_PS
+        if noise == 0.0:
+            noise = max(plant_sigma / np.sqrt(2.0), 1.0 * lm.LSB_PER_PS)
+        rep.info(f"seq {seq0}: PHASE stretch of {steps} intervals from offset {x0} "
+                 f"({x0 / lm.LSB_PER_PS:.1f} ps), word {w0}, plant word {w_eq:.0f}, delay {delay + frac:.2f}, "
+                 f"measurement noise {noise / lm.LSB_PER_PS:.2f} ps, plant noise "
+                 f"{plant_sigma / lm.LSB_PER_PS:.2f} ps per interval")
+        if fit is not None:
+            ratio = fit[0] / g
+            text = f"seq {seq0}: plant gain {ratio:.2f} x the VCXO model"
+            if 0.5 <= ratio <= 2.0:
+                rep.ok(text)
+            else:
+                rep.fail(text + " (outside 0.5 .. 2)")
+
+        # Envelope of the float model, widened by the quantization of the integer law
+        shape = (params.runs, steps)
+        draws = rng.normal(0.0, noise, size=shape)
+        walk = rng.normal(0.0, plant_sigma, size=shape)
+        _, meas, _ = lm.simulate_phase(params, x0, w0, w_eq, steps, noise, rng, noise=draws,
+                                       delay=delay, frac=frac, history=history, process=walk,
+                                       valid=valid)
+        small = lm.LoopParams(**{**params.__dict__, "runs": min(40, params.runs)})
+        t_float, _, _ = lm.simulate_phase(small, x0, w0, w_eq, steps, noise, rng,
+                                          noise=draws[:small.runs], delay=delay, frac=frac,
+                                          history=history, process=walk[:small.runs],
+                                          valid=valid)
+        t_fixed, _, _ = lm.simulate_phase(small, x0, w0, w_eq, steps, noise, rng, fixed=True,
+                                          noise=draws[:small.runs], delay=delay, frac=frac,
+                                          history=history, process=walk[:small.runs],
+                                          valid=valid)
+        quant = float(np.max(np.abs(t_fixed - t_float)))
+        lo = np.quantile(meas, 0.0005, axis=0)
+        hi = np.quantile(meas, 0.9995, axis=0)
+        mid = 0.5 * (lo + hi)
+        # Widened for the word history before the entry, known only roughly
+        half = 0.5 * (hi - lo) * 1.5 + quant + 3.0 * noise + 0.05 * abs(x0)
+        outside = [n for n in range(steps) if valid[n] and abs(logged[n] - mid[n]) > half[n]]
+        rep.info(f"seq {seq0}: quantization error of the integer law at most "
+                 f"{quant / lm.LSB_PER_PS:.3f} ps")
+        if outside:
+            n = outside[0]
+            rep.fail(f"seq {seq0}: {len(outside)} offsets outside the model envelope, first at "
+                     f"interval {n}: {logged[n]:.0f} against {mid[n] - half[n]:.0f} .. "
+                     f"{mid[n] + half[n]:.0f}")
+        else:
+            rep.ok(f"seq {seq0}: all {int(valid.sum())} offsets inside the model envelope")
+
+        # Steady state after the model has settled
+        settled = np.quantile(np.abs(meas), 0.999, axis=0) < 6.0 * noise + quant
+        settle = int(np.argmax(settled)) if settled.any() else steps
+        tail = [n for n in range(settle, steps) if valid[n]]
+        if settle == 0 or len(tail) < 20:
+            rep.info(f"seq {seq0}: fewer than 20 records after the settling time ({settle})")
+            continue
+        rms_log = float(np.sqrt(np.mean(logged[tail] ** 2)))
+        rms_model = float(np.quantile(np.sqrt(np.mean(meas[:, tail] ** 2, axis=1)), 0.999))
+        bound = 1.25 * rms_model + quant
+        text = (f"seq {seq0}: steady offset RMS {rms_log / lm.LSB_PER_PS:.2f} ps over "
+                f"{len(tail)} records, model bound {bound / lm.LSB_PER_PS:.2f} ps")
+        if rms_log > bound:
+            rep.fail(text)
+        else:
+            rep.ok(text)
+        true_ps = np.array([r.true_offset_ps for r in recs
+                            if not r.coarse and (r.seq - seq0) % 65536 >= settle])
+        rep.info(f"seq {seq0}: true offset after settling: mean {true_ps.mean():.2f} ps, "
+                 f"RMS {np.sqrt(np.mean(true_ps ** 2)):.2f} ps ({len(true_ps)} records)")
+        if targets and len(true_ps) >= 100:
+            if abs(true_ps.mean()) > 50.0 or np.sqrt(np.mean((true_ps - true_ps.mean()) ** 2)) > 15.0:
+                rep.fail(f"seq {seq0}: steady-state target (mean 50 ps, RMS 15 ps) missed")
+
+
+def check_range(rows, rep):
+    bad = [r for r in rows if not 0 <= r.dac_word <= lm.DAC_MAX]
+    if bad:
+        rep.fail(f"{len(bad)} rows with the DAC word out of range")
+
+
+def check_log(path, params, targets=False):
+    rep = lm.Report()
+    rng = np.random.default_rng(params.seed)
+    rows = lm.read_log(path)
+    rep.info(f"{path}: {len(rows)} rows")
+    if not rows:
+        rep.fail("empty log")
+        return rep
+    check_range(rows, rep)
+    check_updates(rows, params, rep)
+    check_freq(rows, params, rep, rng)
+    check_phase(rows, params, rep, rng, targets)
+    return rep
+
+
+# =============================================================================
+# Self-test on synthetic logs
+# =============================================================================
+
+def synthetic_log(path, params, seed, fault=None):
+    """A lock from +20 ppm written by the exact integer servo on the VCXO model."""
+    rng = np.random.default_rng(seed)
+    rows = []
+    e_local = -20.0e-6 + 3.0e-6 * rng.standard_normal()
+    k = params.ppm_per_code * 1e-6
+    integ = lm.DAC_NOMINAL << 16
+    word = integ
+    t = 0.0
+    x = 0.0
+    interval = params.interval_s
+    window = interval / 2
+    freq_ki = params.freq_ki
+    phase_kp = params.phase_kp
+    if fault == "freq_gain":
+        freq_ki = (freq_ki[0], freq_ki[1] - 1)
+    if fault == "phase_gain":
+        phase_kp = (phase_kp[0] // 4, phase_kp[1])
+
+    def freq_now():
+        return e_local + k * ((word >> 16) - lm.DAC_NOMINAL)
+
+    def row(kind, offset=0, state=lm.STATE_PHASE, coarse=0, seq=0, lock=(1, 0)):
+        y = int(-freq_now() / lm.FREQ_UNIT)
+        rows.append(lm.Row(kind, t * 1e9, seq, int(offset), x / lm.LSB_PER_PS, y, word >> 16,
+                           state, lock[0], lock[1], coarse))
+
+    # Frequency loop
+    ok = 0
+    for _ in range(60):
+        t += window
+        x += freq_now() * window * lm.LSB_PER_S
+        y = int(-freq_now() / lm.FREQ_UNIT + rng.normal(0.0, 3.0e5))
+        integ, word = lm.pi_fixed(integ, params.freq_kp, freq_ki, y)
+        ok = ok + 1 if abs(y) < params.freq_thresh else 0
+        rows.append(lm.Row("D", t * 1e9, 0, 0, x / lm.LSB_PER_PS, y, word >> 16,
+                           lm.STATE_FREQ, 0, 0, 0))
+        if ok >= params.freq_lock_run:
+            break
+
+    # Step on the first record, then the phase loop
+    seq = 100
+    x = 0.0
+    noise = 2.0 * lm.LSB_PER_PS
+    for n in range(160):
+        t += interval
+        x += freq_now() * interval * lm.LSB_PER_S
+        if n == 0:
+            x += 30000.0
+        coarse = 1 if rng.random() < 0.03 else 0
+        meas = int(round(x + rng.normal(0.0, noise))) + (40000 if coarse else 0)
+        state = lm.STATE_STEP if n == 0 else lm.STATE_PHASE
+        row("X", meas, state, coarse, seq)
+        seq += 1
+        if coarse:
+            continue
+        if n == 0:
+            integ = word
+        e = clamp31(-meas)
+        if fault != "stuck":
+            integ, word = lm.pi_fixed(integ, phase_kp, params.phase_ki, e)
+        row("D", 0, lm.STATE_PHASE)
+    lm.write_log(path, rows)
+
+
+def self_test(params):
+    failures = 0
+    with tempfile.TemporaryDirectory() as tmp:
+        for case in (None, "freq_gain", "phase_gain", "stuck"):
+            path = os.path.join(tmp, f"synthetic_{case or 'good'}.csv")
+            synthetic_log(path, params, 7, case)
+            rep = check_log(path, params)
+            passed = not rep.failures
+            expect = case is None
+            verdict = "as expected" if passed == expect else "WRONG"
+            print(f"self-test {case or 'good'}: {'pass' if passed else 'fail'} ({verdict})")
+            for line in rep.failures[:2]:
+                print(f"    {line}")
+            if passed != expect:
+                failures += 1
+                print("\n".join(rep.lines))
+    return failures
+
+
+def main():
+    ap = argparse.ArgumentParser(description="Check a logged servo run against the loop model")
+    ap.add_argument("logs", nargs="*", help="exchange logs (CSV)")
+    ap.add_argument("--self-test", action="store_true", help="run on generated logs")
+    ap.add_argument("--sync-log2", type=int, default=14)
+    ap.add_argument("--freq-ki", type=parse_gain)
+    ap.add_argument("--freq-kp", type=parse_gain)
+    ap.add_argument("--phase-kp", type=parse_gain)
+    ap.add_argument("--phase-ki", type=parse_gain)
+    ap.add_argument("--step-thresh", type=int)
+    ap.add_argument("--meas-noise-ps", type=float, default=0.0)
+    ap.add_argument("--targets", action="store_true",
+                    help="also check the steady-state targets on the true offset")
+    ap.add_argument("--seed", type=int, default=1)
+    args = ap.parse_args()
+
+    params = lm.default_params(args.sync_log2)
+    for name in ("freq_ki", "freq_kp", "phase_kp", "phase_ki", "step_thresh"):
+        if getattr(args, name) is not None:
+            setattr(params, name, getattr(args, name))
+    params.meas_noise_ps = args.meas_noise_ps
+    params.seed = args.seed
+
+    failed = 0
+    if args.self_test:
+        failed += self_test(params)
+    for path in args.logs:
+        rep = check_log(path, params, args.targets)
+        print("\n".join(rep.lines))
+        print(f"{'PASS' if not rep.failures else 'FAIL'} loop {os.path.basename(path)}")
+        failed += 1 if rep.failures else 0
+    if not args.logs and not args.self_test:
+        ap.error("give logs or --self-test")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,267 @@
+# =============================================================================
+# wtt_loop_model.py : floating-point servo loop model on the VCXO
+# =============================================================================
+
+import csv
+from dataclasses import dataclass, field
+
+import numpy as np
+from scipy import stats
+
+# Units: offset in 2^-16 ns (LSB), frequency error in 2^-40, DAC word in codes
+LSB_PER_PS = 65.536
+FREQ_UNIT = 2.0 ** -40
+DAC_MAX = (1 << 20) - 1
+DAC_NOMINAL = 1 << 19
+PERIOD_S = 1.875e-9
+LSB_PER_S = 65536.0e9
+
+STATE_FREQ = 1
+STATE_STEP = 2
+STATE_PHASE = 3
+STATE_HOLDOVER = 4
+
+
+def gain_value(mant, shift):
+    """Gain in DAC codes per error unit (mant / 2^shift / 2^16)."""
+    return mant / float(1 << shift) / 65536.0
+
+
+@dataclass
+class LoopParams:
+    sync_log2: int = 14
+    freq_kp: tuple = (0, 0)
+    freq_ki: tuple = (28000, 7)
+    phase_kp: tuple = (47787, 0)
+    phase_ki: tuple = (54613, 4)
+    freq_thresh: int = 0x0010_0000
+    freq_lock_run: int = 3
+    step_thresh: int = 0x0010_0000
+    ppm_per_code: float = 50.0 / (1 << 19)
+    meas_noise_ps: float = 0.0   # 0: estimated from the log
+    freq_noise: float = 0.0      # 2^-40 units, 0: estimated from the log
+    runs: int = 400
+    seed: int = 1
+
+    @property
+    def interval_s(self):
+        return (1 << self.sync_log2) * PERIOD_S
+
+    @property
+    def code_freq(self):
+        """Frequency change per DAC code, 2^-40 units."""
+        return self.ppm_per_code * 1e-6 / FREQ_UNIT
+
+    @property
+    def code_offset(self):
+        """Offset change per DAC code per sync interval, LSB."""
+        return self.ppm_per_code * 1e-6 * self.interval_s * LSB_PER_S
+
+
+def default_params(sync_log2):
+    """Reset gains, with the phase shifts scaled for the sync interval."""
+    p = LoopParams(sync_log2=sync_log2)
+    p.phase_kp = (47787, 3 - (17 - sync_log2))
+    p.phase_ki = (54613, 7 - (17 - sync_log2))
+    return p
+
+
+# =============================================================================
+# Log
+# =============================================================================
+
+@dataclass
+class Row:
+    kind: str
+    time_ns: float
+    seq: int
+    offset: int
+    true_offset_ps: float
+    freq_error: int
+    dac_word: int
+    state: int
+    freq_lock: int
+    phase_lock: int
+    coarse: int
+
+
+COLUMNS = ["kind", "time_ns", "seq", "offset", "true_offset_ps", "freq_error", "dac_word",
+           "state", "freq_lock", "phase_lock", "coarse"]
+
+
+def read_log(path):
+    rows = []
+    with open(path, newline="") as f:
+        reader = csv.DictReader(line for line in f if not line.startswith("#"))
+        missing = [c for c in COLUMNS if c not in (reader.fieldnames or [])]
+        if missing:
+            raise ValueError(f"{path}: missing columns {missing}")
+        for r in reader:
+            # A run stopped mid-line leaves a short last row
+            if r["kind"] not in ("X", "D") or any(r[c] in (None, "") for c in COLUMNS):
+                continue
+            rows.append(Row(r["kind"], float(r["time_ns"]), int(r["seq"]), int(r["offset"]),
+                            float(r["true_offset_ps"]), int(r["freq_error"]),
+                            int(r["dac_word"]), int(r["state"]), int(r["freq_lock"]),
+                            int(r["phase_lock"]), int(r["coarse"])))
+    return rows
+
+
+def write_log(path, rows):
+    with open(path, "w", newline="") as f:
+        w = csv.writer(f)
+        w.writerow(COLUMNS)
+        for r in rows:
+            w.writerow([r.kind, f"{r.time_ns:.3f}", r.seq, r.offset, f"{r.true_offset_ps:.2f}",
+                        r.freq_error, r.dac_word, r.state, r.freq_lock, r.phase_lock, r.coarse])
+
+
+# =============================================================================
+# Exact integer update of the servo, for quantization bounds and self-test
+# =============================================================================
+
+MAX_I = (1 << 36) - 1
+
+
+def mul_fixed(gain, e):
+    mant, shift = gain
+    p = min((mant * abs(e)) >> shift, 1 << 36)
+    return -p if e < 0 else p
+
+
+def pi_fixed(integ, kp, ki, e):
+    """One PI update on the 36-bit integrator; returns (integrator, word)."""
+    d = mul_fixed(ki, e)
+    p = mul_fixed(kp, e)
+    s = integ + d + p
+    if d > 0 and s > MAX_I:
+        integ = max(integ, min(max(MAX_I - p, 0), MAX_I))
+    elif d < 0 and s < 0:
+        integ = min(integ, min(max(-p, 0), MAX_I))
+    else:
+        integ = min(max(integ + d, 0), MAX_I)
+    return integ, min(max(integ + p, 0), MAX_I)
+
+
+# =============================================================================
+# Closed-loop simulations, vectorized over runs
+# =============================================================================
+
+def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noise=None,
+                   delay=0, frac=0.0, history=None, process=None, valid=None):
+    """Offsets after a PHASE entry at offset x0 and word w0.
+
+    Returns (true offsets, measured offsets, words), each runs x steps.
+    The plant moves the offset by code_offset x (word - w_eq) per interval,
+    with the word set delay intervals earlier (the record arrives a round
+    trip after its SYNC). A fraction frac of each interval still runs on the
+    word before that; history[k] is the word after record k - len(history).
+    process holds per-interval offset noise of the plant (runs x steps).
+    Intervals without a valid record (coarse or missing) leave the word alone.
+    """
+    if history is None:
+        history = [w0] * (delay + 1)
+
+    def word_at(words, k):
+        if k >= 0:
+            return words[:, k]
+        return np.full(runs, float(history[len(history) + k]))
+
+    runs = params.runs
+    g = params.code_offset
+    kp = gain_value(*params.phase_kp)
+    ki = gain_value(*params.phase_ki)
+    if noise is None:
+        noise = rng.normal(0.0, noise_lsb, size=(runs, steps))
+    x = np.full(runs, float(x0))
+    true = np.zeros((runs, steps))
+    meas = np.zeros((runs, steps))
+    words = np.zeros((runs, steps))
+    if fixed:
+        integ = [int(w0) << 16] * runs
+    else:
+        integ = np.full(runs, float(w0))
+    for n in range(steps):
+        m = x + noise[:, n]
+        true[:, n] = x
+        meas[:, n] = m
+        held = np.abs(m) > params.step_thresh
+        if valid is not None and not valid[n]:
+            held = np.ones(runs, dtype=bool)
+        if fixed:
+            w = np.zeros(runs)
+            for r in range(runs):
+                e = int(np.clip(-round(m[r]), -(1 << 31), (1 << 31) - 1))
+                if held[r]:
+                    w[r] = words[r, n - 1] if n else w0
+                    continue
+                integ[r], word = pi_fixed(integ[r], params.phase_kp, params.phase_ki, e)
+                w[r] = word >> 16
+        else:
+            e = -m
+            new_integ = np.clip(integ + ki * e, 0.0, DAC_MAX)
+            w = np.clip(new_integ + kp * e, 0.0, DAC_MAX)
+            prev = words[:, n - 1] if n else np.full(runs, float(w0))
+            w = np.where(held, prev, w)
+            integ = np.where(held, integ, new_integ)
+        words[:, n] = w
+        w_eff = frac * word_at(words, n - delay - 1) + (1.0 - frac) * word_at(words, n - delay)
+        x = x + g * (w_eff - w_eq)
+        if process is not None:
+            x = x + process[:, n]
+    return true, meas, words
+
+
+def simulate_freq(params, y0, w0, steps, noise, rng, lag_fraction):
+    """Frequency errors seen by successive updates of the frequency loop."""
+    runs = params.runs
+    kc = params.code_freq
+    ki = gain_value(*params.freq_ki)
+    kp = gain_value(*params.freq_kp)
+    w = np.full(runs, float(w0))
+    w_prev = w.copy()
+    integ = w.copy()
+    seen = np.zeros((runs, steps))
+    for k in range(steps):
+        w_eff = (1.0 - lag_fraction) * w + lag_fraction * w_prev
+        y = y0 - kc * (w_eff - w0) + rng.normal(0.0, noise, size=runs)
+        seen[:, k] = y
+        integ = np.clip(integ + ki * y, 0.0, DAC_MAX)
+        w_prev = w
+        w = np.clip(integ + kp * y, 0.0, DAC_MAX)
+    return seen
+
+
+def updates_to_lock(seen, thresh, run):
+    """Per run, the update index at which run consecutive |y| < thresh end."""
+    ok = np.abs(seen) < thresh
+    count = np.zeros(seen.shape[0], dtype=int)
+    done = np.full(seen.shape[0], seen.shape[1] + 1)
+    for k in range(seen.shape[1]):
+        count = np.where(ok[:, k], count + 1, 0)
+        hit = (count >= run) & (done > seen.shape[1])
+        done = np.where(hit, k + 1, done)
+    return done
+
+
+def rms_upper(sample_rms, n, confidence=0.999):
+    """Upper confidence bound of an RMS from n roughly independent samples."""
+    if n < 2:
+        return float("inf")
+    return sample_rms * np.sqrt((n - 1) / stats.chi2.ppf(1.0 - confidence, n - 1))
+
+
+@dataclass
+class Report:
+    failures: list = field(default_factory=list)
+    lines: list = field(default_factory=list)
+
+    def fail(self, text):
+        self.failures.append(text)
+        self.lines.append("FAIL  " + text)
+
+    def info(self, text):
+        self.lines.append("      " + text)
+
+    def ok(self, text):
+        self.lines.append("ok    " + text)
