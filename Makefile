@@ -22,7 +22,7 @@ RTL_FILES := $(shell cat $(RTL_F))
 vparams = $(addprefix -G,$(PARAMS_$(1)))
 sparams = $(addprefix -G ,$(PARAMS_$(1)))
 
-.PHONY: all lint elab test unit model synth pnr clean
+.PHONY: all lint elab test unit mutants model synth pnr clean
 
 all: lint elab test
 
@@ -62,6 +62,13 @@ include dv/unit/unit.mk
 ifeq ($(TEST),)
 test: unit
 endif
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run on a copy against its test
+# -----------------------------------------------------------------------------
+
+mutants:
+	python3 dv/mutants/mutants.py run $(if $(MUTANTS),--only $(MUTANTS))
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

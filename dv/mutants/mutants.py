@@ -146,14 +146,25 @@ def run(args):
         if not apply(row, dest):
             results.append((row["id"], "line gone"))
             continue
-        build = subprocess.run(["make", "-s", "sim-build"], cwd=dest, capture_output=True, text=True)
-        if build.returncode != 0:
-            results.append((row["id"], "no build"))
-            continue
-        test = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", "SEED=1"], cwd=dest,
-                              capture_output=True, text=True)
-        results.append((row["id"], "killed" if test.returncode != 0 else "SURVIVED"))
-        print(f"{row['id']} {results[-1][1]}", flush=True)
+        # Copies differ in one line, so a shared compiler cache keeps rebuilds short
+        env = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(REPO / "build" / "ccache"),
+                   CCACHE_BASEDIR=str(REPO / "build" / "mutants"), CCACHE_NOHASHDIR="1")
+        if row["test"].startswith("unit-"):
+            run = subprocess.run(["make", "-s", row["test"]], cwd=dest, capture_output=True,
+                                 text=True, env=env)
+            built = re.search(r"^(PASS|FAIL)", run.stdout, re.M) is not None
+            outcome = "no build" if not built else "killed" if run.returncode else "SURVIVED"
+        else:
+            build = subprocess.run(["make", "-s", "dv-build"], cwd=dest, capture_output=True,
+                                   text=True, env=env)
+            if build.returncode != 0:
+                outcome = "no build"
+            else:
+                run = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", "SEED=1"],
+                                     cwd=dest, capture_output=True, text=True, env=env)
+                outcome = "killed" if run.returncode else "SURVIVED"
+        results.append((row["id"], outcome))
+        print(f"{row['id']} {row['file']} {row['test']} {outcome}", flush=True)
     survived = [r for r in results if r[1] == "SURVIVED"]
     broken = [r for r in results if r[1] in ("no build", "line gone")]
     print(f"mutants: {sum(r[1] == 'killed' for r in results)} killed, {len(survived)} survived, "
