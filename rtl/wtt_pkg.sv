@@ -230,10 +230,10 @@ package wtt_pkg;
     logic event_drop;    // timing event dropped at the crossing
     logic unknown_seq;   // message for an unknown sequence number
     logic timeout;       // exchange entry timed out
-    logic epoch_bad;     // remote epochs differ
+    logic epoch_bad;     // complete entry whose epochs do not match
     logic rtt_bad;       // round trip negative or above the maximum
     logic slot_reuse;    // entry claimed by a newer sequence number
-    logic freed;         // entries freed by link loss, role change or step
+    logic freed;         // freed by step, link loss, role change; old-epoch SYNC stamp
     logic resp_drop;     // master response queue full
     logic exchange_ok;   // exchange completed
   } wtt_port_count_t;

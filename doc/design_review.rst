@@ -1,0 +1,176 @@
+=============================================================================
+Wasatch-TTC Design Review
+=============================================================================
+
+1 Method
+========
+
+The architecture was reviewed before any design work by engineers who had
+no part in it and were given only the requirements and the architecture.
+They worked concrete cases through the plan step by step, with operations
+meeting on the same state, full queues, errors and resets in mid-operation,
+recomputed its budgets, and reported only faults they could show with a
+failing case. The plan was fixed for each finding (DR-1 to DR-10). A second
+review of the fixed plan found five more cases (SR-1 to SR-5), and their
+rules are part of the Interface Specification.
+
+2 Findings
+==========
+
+The following table lists every finding with its failing case, its
+severity, the fix taken or the reason for none, and the test or run that
+covers it. A test named "planned" is not yet in the suite.
+
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| ID           | Failing case                               | Severity | Fix                                    | Covered by                       |
++==============+============================================+==========+========================================+==================================+
+| DR-1         | The merger's falling capture was given one | High     | The falling capture uses the phase as  | phase_sweep and unit-ddmtd: the  |
+|              | fixed latency. For a phase just below the  |          | a signed value in its upper range. The | rx phase is moved across a whole |
+|              | wrap the falling sample lies a whole       |          | rule is given as a table of phase      | period, the capture boundaries   |
+|              | period later than for a phase just above   |          | ranges, capture and correction         | and both sides of the wrap, and  |
+|              | it, so the two sides of the wrap give      |          | (Interface Specification, section 10). | each arrival is checked against  |
+|              | arrival times one clk period (1.875 ns)    |          |                                        | the true edge time.              |
+|              | apart, about 0.94 ns of offset, and a      |          |                                        |                                  |
+|              | phase that jitters across the wrap toggles |          |                                        |                                  |
+|              | between them.                              |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-2         | At the full ratio and +20 ppm the rx phase | High     | Frequency and phase have separate      | unit-ddmtd at +20 ppm and -20    |
+|              | moves by a third of a period per beat, so  |          | valid flags. Beat periods are counted  | ppm at both ratios,              |
+|              | a validity rule that requires consecutive  |          | by unwrapped 20-bit counters, and the  | lock_full_ratio and lock_10km.   |
+|              | phases to agree clears the frequency error |          | frequency error is the exact ratio     |                                  |
+|              | on every beat and the frequency loop never |          | (P_local - P_rx) / ((N + 1) x P_rx)    |                                  |
+|              | starts. A beat period counted modulo N     |          | from a serial divider.                 |                                  |
+|              | also wraps near -20.3 ppm, and a linear    |          |                                        |                                  |
+|              | period-to-frequency scale reads -20 ppm as |          |                                        |                                  |
+|              | -29.7 ppm.                                 |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-3         | The frequency loop could start only after  | High     | The frequency loop starts at the slave | lock_10km: lock time from        |
+|              | a complete exchange, which costs up to one |          | port's link-up from the DDMTD alone.   | link-up from +20 ppm and from    |
+|              | sync interval plus the round trip (about   |          | The time step is taken at the first    | -20 ppm. The longest sync        |
+|              | 345 us at the default interval and over 2  |          | valid exchange after FREQ_LOCK.        | interval is planned.             |
+|              | ms at S = 20). The 2 ms frequency-lock     |          |                                        |                                  |
+|              | target could not be met, and the first     |          |                                        |                                  |
+|              | step was taken while the frequency was     |          |                                        |                                  |
+|              | still 20 ppm off.                          |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-4         | Timestamps carried no epoch of their own.  | High     | An 8-bit epoch is latched with every   | master_step_frame,               |
+|              | A master step while a FOLLOW_UP waits      |          | timestamp. An entry completes only     | slave_step_merger and            |
+|              | behind a frame sends the pre-step t1 with  |          | with equal remote epochs and the       | master_reset_midexchange.        |
+|              | the new epoch, and the round trip absorbs  |          | current local epoch, the servo drops   |                                  |
+|              | the step. A slave step while a SYNC is in  |          | records of an old local epoch, and     |                                  |
+|              | the merger, or while a complete exchange   |          | exchanges with a negative or too large |                                  |
+|              | waits for the arithmetic, publishes a      |          | round trip are discarded.              |                                  |
+|              | pre-step offset and causes a second step.  |          |                                        |                                  |
+|              | A 2-bit epoch also repeats after four      |          |                                        |                                  |
+|              | steps and restarts at a master reset.      |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-5         | Exchanges stop while the link stays up (a  | High     | HOLDOVER has an exit for every cause   | holdover_relink: holdover        |
+|              | burst of bad messages or the master's      |          | of entry (refined by SR-5), and the    | entered by link loss, by missed  |
+|              | local reset), or firmware moves the slave  |          | roles of both ports are held in one    | exchanges and by a role change,  |
+|              | role in two writes. The servo enters       |          | register that is written as a whole.   | each followed by relock.         |
+|              | HOLDOVER and could leave it only by a      |          |                                        |                                  |
+|              | relink, which never comes.                 |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-6         | The master's time is set forward by 1.7e9  | High     | In PHASE a programmed run of exchanges | master_step_relock.              |
+|              | s while downstream slaves are in PHASE.    |          | above the step threshold causes a step |                                  |
+|              | Later exchanges are valid with a huge      |          | and clears PHASE_LOCK. An offset       |                                  |
+|              | offset, but a slave stepped only before    |          | outside 64 bits is kept as seconds and |                                  |
+|              | PHASE, so its phase loop stays on the      |          | subsecond, so a step of any size is    |                                  |
+|              | rail.                                      |          | possible.                              |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-7         | A FOLLOW_UP sent right behind its SYNC can | Medium   | A table entry is opened by whichever   | The exchange models of make      |
+|              | reach the exchange engine before the       |          | of the SYNC's receive stamp and its    | model, which take both orders.   |
+|              | merger's receive stamp of that SYNC. It    |          | FOLLOW_UP arrives first.               | followup_behind_sync sends the   |
+|              | was dropped as unknown, and every exchange |          |                                        | FOLLOW_UP right behind its SYNC, |
+|              | timed out.                                 |          |                                        | but with the RTL's latencies the |
+|              |                                            |          |                                        | stamp still arrives first, so a  |
+|              |                                            |          |                                        | unit test of the FOLLOW_UP-first |
+|              |                                            |          |                                        | order is planned.                |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-8         | At 10 km the round trip is about 6.4e9 LSB | High     | The ratio (1 + alpha) / (2 + alpha) is | unit-arith (corners and random   |
+|              | (2^32.6), so rtt x (2^32 + alpha) exceeds  |          | formed in Q0.64 from a 97-bit          | over the full alpha and          |
+|              | 2^64 for any round trip above about 33 us  |          | dividend, and the delay is taken from  | round-trip ranges, against an    |
+|              | and the delay wraps. Truncating alpha      |          | the full 128-bit product with the      | independent 192-bit reference),  |
+|              | instead misses the one-LSB target.         |          | rounding given in the Interface        | and exchange_e2e, which checks   |
+|              |                                            |          | Specification, section 12. The         | every record against the         |
+|              |                                            |          | reference model uses the same rule.    | reference model.                 |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-9         | At the 2^15 interval the 2,000-exchange    | Medium   | The interval range starts at 2^14,     | steady_state, which prints its   |
+|              | measurement and lock take about 143 ms of  |          | which four table entries allow on 10   | wall time.                       |
+|              | simulated time, 150 million cycles of two  |          | km. The measurement runs as its own    |                                  |
+|              | instances with at least four unrelated     |          | job on instances built without unused  |                                  |
+|              | clock edges per period each, which is tens |          | features, with an interval chosen from |                                  |
+|              | of minutes under Verilator with timing.    |          | the measured simulation speed.         |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| DR-10        | With the oscillator's pull range equal to  | Medium   | Lock is judged from the measured error | dac_saturation, and unit-servo   |
+|              | the start error the DAC word sits on a     |          | alone, integration stops only against  | with rails at a +/-70 ppm start. |
+|              | rail, and a rule that declares no lock     |          | the rail, and each rail has its own    |                                  |
+|              | while saturated never gives FREQ_LOCK.     |          | status bit. The reference VCXO model's |                                  |
+|              |                                            |          | pull range is wider than the start     |                                  |
+|              |                                            |          | error, and the saturation case narrows |                                  |
+|              |                                            |          | it.                                    |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| SR-1 Coarse  | A coarse stamp (fine phase not yet valid,  | High     | The coarse mark travels in the         | coarse_holdover (helper-domain   |
+| timestamps   | rising capture used) can be off by most of |          | DELAY_RESP flags and in the exchange   | reset alone on a locked slave),  |
+|              | a clk period. After a helper-domain reset  |          | record. In PHASE a coarse record is    | and unit-servo against the servo |
+|              | on the master its t4 is coarse, the slave  |          | not used for steering or lock and      | reference model.                 |
+|              | could not see it, and a phase loop fed     |          | counts as a missed exchange.           |                                  |
+|              | with such an exchange moves the offset by  |          |                                        |                                  |
+|              | up to about 0.9 ns and can make or break   |          |                                        |                                  |
+|              | PHASE_LOCK.                                |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| SR-2 Master  | In PHASE the records above the step        | High     | A record above the step threshold in   | master_step_relock, and          |
+| step and the | threshold that come before the step would  |          | PHASE is only counted. The integrator  | unit-servo (large records hold   |
+| phase loop   | drive the PI loop with a huge offset, wind |          | and the DAC word hold until the step   | the word).                       |
+|              | the integrator to the rail and leave the   |          | or a record below the threshold.       |                                  |
+|              | loop far off frequency when the step is    |          |                                        |                                  |
+|              | taken.                                     |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| SR-3         | A step that cleared both lock flags forced | Medium   | A step clears only PHASE_LOCK.         | freq_lock_kept (FREQ_LOCK across |
+| FREQ_LOCK    | a new frequency lock after every master    |          | FREQ_LOCK is set when HOLDOVER is left | the first step and a short link  |
+| across a     | step, and a HOLDOVER exit straight to the  |          | directly for the step check, and falls | drop), and unit-servo.           |
+| step         | step check, which skips FREQ, left         |          | only on HOLDOVER, on SERVO_EN low or   |                                  |
+|              | FREQ_LOCK low for good.                    |          | after the unlock run.                  |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| SR-4 Marker  | A bit error can turn a data word into a    | Medium   | A marker is accepted only when its own | marker_bit_error (sequence       |
+| acceptance   | marker or shift the word boundary, and a   |          | characters and the next word's K28.5   | number changed, code error only  |
+|              | timing event launched at the K28.5 alone   |          | arrive without code error, and the PCS | on the next K28.5) and           |
+|              | then timestamps a false marker with a      |          | code error flag includes disparity     | code_errors.                     |
+|              | valid sequence number.                     |          | errors. The event still leaves exactly |                                  |
+|              |                                            |          | six rx cycles after the K28.5 edge, so |                                  |
+|              |                                            |          | latency stays constant.                |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| SR-5         | Under the DR-5 exit rule a HOLDOVER caused | Medium   | A HOLDOVER entered by missed exchanges | holdover_relink (missed          |
+| HOLDOVER     | by missed exchanges is left at once,       |          | is left only by a valid exchange (not  | exchanges with the link up), and |
+| after missed | because the link is still up and the       |          | coarse, current epoch). A HOLDOVER     | unit-servo.                      |
+| exchanges    | frequency error is valid. The servo then   |          | entered by link or role loss is left   |                                  |
+|              | cycles between HOLDOVER and FREQ every     |          | once the slave port is up and its      |                                  |
+|              | missed run while no exchange arrives.      |          | frequency error is valid.              |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+
+3 Model-Checking Findings
+=========================
+
+The exchange protocol and the slave table were model-checked before their
+RTL was written. The following table lists the findings that changed the
+design or are accepted as they are.
+
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| ID           | Failing case                               | Severity | Fix                                    | Covered by                       |
++==============+============================================+==========+========================================+==================================+
+| MC-1 Master  | Model checking of the exchange protocol:   | High     | After a reset a master port waits 2 x  | Planned:                         |
+| restart      | after a master's clk reset its sequence    |          | XCHG_TIMEOUT cycles in the MASTER role | xchg_master_reset_sync_alias,    |
+|              | number and epoch restart at 0, so a SYNC,  |          | before its first SYNC and drops every  | xchg_master_reset_stale_dreq and |
+|              | FOLLOW_UP or DELAY_REQ of the previous     |          | DELAY_REQ received before it           | xchg_master_reset_old_followup.  |
+|              | incarnation carries the same number and    |          | (Interface Specification, section      | The message model fails without  |
+|              | epoch as a new one, and the slave          |          | 11.2).                                 | the rule and passes with it.     |
+|              | publishes an exchange that mixes the two.  |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| MC-2 Double  | Model checking: two bit errors in one      | Low      | None. The round-trip check discards    | Planned:                         |
+| bit error in | character can change a SYNC's sequence     |          | the record when the sync interval      | xchg_marker_seq_double_error.    |
+| a marker     | number without a code or disparity error.  |          | exceeds the round trip, and otherwise  | The model's corruption variant   |
+|              | After a lost SYNC n, a corrupted SYNC n+1  |          | its offset of about half an interval   | shows the case.                  |
+|              | read as n gives a record whose t1 and t2   |          | only counts toward step_run in PHASE.  |                                  |
+|              | come from different SYNCs.                 |          | The risk is stated in the Interface    |                                  |
+|              |                                            |          | Specification, section 11.5.           |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+

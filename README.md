@@ -1,0 +1,146 @@
+# Wasatch-TTC
+
+Wasatch-TTC is a two-port, sub-nanosecond time-transfer and servo core for
+fiber-linked instrument nodes, written in SystemVerilog for the ASAP7 PDK.
+It shares an 8b/10b link with user traffic, exchanges timing markers and
+messages with its neighbours as four-character ordered sets, computes the
+one-way delay and the offset to its upstream master, and disciplines the
+local oscillator through a 20-bit DAC word. It keeps time as 48-bit seconds,
+nanoseconds and a 16-bit fraction of a nanosecond, and drives a PPS output
+and four event-timestamp inputs. Firmware controls it over APB4.
+
+The interface, registers and every rule that verification needs are given
+in the Interface Specification (`doc/interface.rst`). The review of the
+architecture and the test covering each finding are in
+`doc/design_review.rst`.
+
+## Block diagram
+
+```
+                 +--------------------------------------------------------------+
+                 |                           wtt_core                           |
+                 |                                                              |
+  user_tx[p] --->|--> framer tx [p] ------------------------------------------->|---> pcs_tx[p]
+                 |       ^ requests      | tx stamps                            |
+                 |       |               v                                      |
+                 |    +----------------------+    records    +-------------+    |
+                 |    |   exchange engine    |-------------->|    servo    |--->|---> dac_word
+                 |    +----------------------+               +-------------+    |     dac_load
+                 |       ^ messages      ^ t_rx      freq error ^     | steps   |
+                 |       |               |                      |     v         |
+  pcs_rx[p] ---->|--> framer rx [p] --> merger [p]              |  time base    |
+  user_rx[p] <---|<--   (rx_clk[p])     ^ fine phase            |  (time and    |
+                 |                      |                       |  epoch to     |
+  dmtd_clk ----->|--> DDMTD detector ---+-----------------------+  every unit)  |
+                 |                                                    |         |
+                 |                                                    v         |
+  ev_in -------->|--------------------------------------------> PPS and events  |---> pps_out
+                 |                                                              |     pps_delay_code
+  APB4 <-------->|<-> register file (configuration, status, records, FIFOs)     |
+  irq <----------|                                                              |
+                 +--------------------------------------------------------------+
+```
+
+## Features
+
+- Two link ports, each MASTER, SLAVE or DISABLED, with at most one slave.
+- Marker insertion in place of fill words, never inside a user frame, with
+  transmit and receive timestamps corrected for character lane and PCS
+  bitslip, so latency is deterministic to the character.
+- Messages of nine ordered sets protected by CRC-16.
+- DDMTD phase detector with deglitching, edge tagging and averaged fine
+  phase in 1/16384 of a clock period, and an exact frequency-error
+  measurement valid over the full +/-20 ppm range.
+- Coarse-fine merger that resolves the one-cycle ambiguity near the phase
+  wrap from a table of phase ranges.
+- Two-way exchange engine with four exchanges in flight, 8-bit time epochs
+  on every timestamp, and one-way delay and offset computed exactly in
+  64-bit fixed point from a full 128-bit product.
+- Time base with seconds rollover, slew and one-cycle steps, built with at
+  most one add of 32 bits per path for the 533.33 MHz clock.
+- Servo with a frequency loop from link-up, a step on the first valid
+  exchange, a phase loop with anti-windup, lock detection, and holdover on
+  link loss or missed exchanges.
+- PPS output with a 9-bit sub-cycle delay code, and four event inputs with
+  eight-deep FIFOs.
+- APB4 register file with shadowed calibration, snapshots of time and of the
+  last exchange, per-port counters and a level interrupt. The register map
+  for software is `sw/wtt_regs.h`.
+
+## Build options
+
+The top module `wtt_core` has the following parameters.
+
+| Parameter    | Default | Meaning                                           |
+|--------------|---------|---------------------------------------------------|
+| `Port1En`    | 1       | Build the second port                             |
+| `PpsEn`      | 1       | Build the PPS output                              |
+| `EventsEn`   | 1       | Build the event inputs                            |
+| `DdmtdLog2N` | 14      | DDMTD ratio N = 2^DdmtdLog2N (10 gives 1024/1025) |
+
+A left-out feature keeps its ports, drives its outputs to zero and reads as
+zero in the register map. The FEATURES register reports the build.
+
+## Directory layout
+
+| Path           | Contents                                                    |
+|----------------|-------------------------------------------------------------|
+| `rtl/`         | Design sources and the file lists                           |
+| `rtl/lib/`     | Synchronizer, handshake, RAM and serial arithmetic wrappers |
+| `rtl/sva/`     | Bound assertion checkers                                    |
+| `dv/tb/`       | Two-node testbench and true-time monitor                    |
+| `dv/bfm/`      | APB, link and PCS, VCXO and traffic models                  |
+| `dv/ref/`      | Reference model of the exchange arithmetic                  |
+| `dv/tests/`    | Top-level tests                                             |
+| `dv/model/`    | Murphi models of the exchange protocol                      |
+| `dv/mutants/`  | Mutation table and script                                   |
+| `doc/`         | Interface Specification and design review                   |
+| `sw/`          | C register header                                           |
+| `syn/`         | Synthesis and layout configuration and constraints          |
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible,
+rumur and the OpenROAD flow for ASAP7.
+
+| Command                             | What it does                                                                       |
+|-------------------------------------|------------------------------------------------------------------------------------|
+| `make lint`                         | Verilator `-Wall` and slang on every shipped build                                 |
+| `make elab`                         | Yosys elaboration, checked for latches, loops and undriven or multiply driven nets |
+| `make test`                         | The test suite of `dv/tests.list`, with a pass and fail count                      |
+| `make test TEST=phase_sweep SEED=4` | One test with one seed                                                             |
+| `make test LOG2N=14`                | The suite at the full DDMTD ratio (CI uses 10)                                     |
+| `make model`                        | Murphi model checks of the exchange protocol (outside CI)                          |
+| `make synth`                        | Synthesis and timing of the full design on ASAP7                                   |
+
+## Protocol models
+
+`make model` checks the exchange protocol and the slave table with rumur.
+The message model joins a master port and a slave port by two ordered
+links that lose words, with a 3-bit sequence number, a two-entry table, two
+epochs per side, timeouts, steps on either side, master reset, role loss
+and link loss. It checks that every published exchange uses the four times
+of one SYNC of one master incarnation with matching epochs, that no
+timestamp is used twice, and that exchanges can always complete. The table
+model runs the slave engine cycle by cycle with every input of one cycle
+taken in a fixed order, and checks that the arithmetic never reads an entry
+that changes under it and that only current-epoch records steer the servo.
+Planted faults and the master-restart counterexample must each fail.
+
+The models leave out timestamp values and the arithmetic (covered by the
+reference model), real time (timeouts, merger latency and the quiet period
+after reset are free events with guards), link depths beyond two words and
+a master queue beyond one entry (larger sizes ran past five minutes), the
+second port, and the message CRC.
+
+## Measured results
+
+The following table lists what has been measured and with which make
+target.
+
+| Quantity | Target | Measured | make target |
+|----------|--------|----------|-------------|
+
+No figures are measured yet.
+
+## Known issues
