@@ -233,7 +233,7 @@ package wtt_pkg;
     logic epoch_bad;     // complete entry whose epochs do not match
     logic rtt_bad;       // round trip negative or above the maximum
     logic slot_reuse;    // entry claimed by a newer sequence number
-    logic freed;         // freed by step, link loss, role change; old-epoch SYNC stamp
+    logic freed;         // freed by a step, link loss or role change, or old SYNC stamp
     logic resp_drop;     // master response queue full
     logic exchange_ok;   // exchange completed
   } wtt_port_count_t;
