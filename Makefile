@@ -22,7 +22,7 @@ RTL_FILES := $(shell cat $(RTL_F))
 vparams = $(addprefix -G,$(PARAMS_$(1)))
 sparams = $(addprefix -G ,$(PARAMS_$(1)))
 
-.PHONY: all lint elab test unit mutants model synth pnr clean
+.PHONY: all lint elab test unit formal mutants model synth pnr clean
 
 all: lint elab test
 
@@ -57,6 +57,7 @@ elab-%:
 
 include dv/dv.mk
 include dv/unit/unit.mk
+include formal/formal.mk
 
 # The suite runs the unit benches first; a single TEST runs alone
 ifeq ($(TEST),)

@@ -5,7 +5,7 @@
 UNIT_DIR    := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 UNIT_DV     := $(patsubst %/,%,$(dir $(UNIT_DIR)))
 BUILD       ?= build
-UNIT_RTL_F  ?= rtl/wtt.f rtl/wtt_sva.f
+UNIT_RTL_F  ?= rtl/wtt.f rtl/wtt_sva.f formal/wtt_props.f
 UNIT_JOBS   ?= $(shell nproc)
 UNIT_RTL    := $(foreach f,$(UNIT_RTL_F),$(shell cat $(f) 2>/dev/null)) $(UNIT_RTL_F)
 UNIT_RUN    := bash $(UNIT_DIR)/run_unit.sh

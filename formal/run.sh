@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : run every SymbiYosys proof and cover task
+# =============================================================================
+set -uo pipefail
+export TMPDIR=/tmp
+
+out="${1:?usage: run.sh <build folder>}"
+mkdir -p "$out"
+out="$(cd "$out" && pwd)"
+cd "$(dirname "$0")"
+
+# name, file, task, size
+proofs=(
+  "handshake  wtt_handshake.sby  prove Width 8, two free clocks"
+  "handshake  wtt_handshake.sby  cover Width 8, two free clocks"
+  "regs_fifo  wtt_regs_fifo.sby  prove Depth 8"
+  "regs_fifo  wtt_regs_fifo.sby  cover Depth 8"
+  "xchg_slave wtt_xchg_slave.sby prove 4 slots"
+  "xchg_slave wtt_xchg_slave.sby cover 4 slots"
+  "timebase   wtt_timebase.sby   prove full widths"
+  "timebase   wtt_timebase.sby   cover full widths"
+)
+
+failed=0
+for line in "${proofs[@]}"; do
+  read -r name file task size <<<"$line"
+  dir="$out/${name}_${task}"
+  log="$out/${name}_${task}.log"
+  start=$(date +%s)
+  timeout 300 sby -f -d "$dir" "$file" "$task" >"$log" 2>&1
+  code=$?
+  seconds=$(($(date +%s) - start))
+
+  # mode and depth as run
+  depth=$(grep -E "^(${task}: )?depth " "$file" | awk '{print $NF}' | head -n 1)
+  if grep -q "successful proof by k-induction" "$log"; then
+    mode="k-induction, k = $depth, unbounded"
+  elif grep -q "abc pdr) returned PASS" "$log"; then
+    mode="abc pdr, unbounded"
+  elif [ "$task" = cover ]; then
+    mode="cover, every point reached within depth ${depth:-20}"
+  else
+    mode="$task, depth ${depth:-20}"
+  fi
+
+  # only an explicit PASS counts, undecided is a failure
+  status=$(head -n 1 "$dir/status" 2>/dev/null | cut -d' ' -f1)
+  if [ "$code" -eq 0 ] && [ "$status" = "PASS" ]; then
+    result=PASS
+  else
+    result=FAIL
+    failed=1
+    mode="$task, status ${status:-none}"
+  fi
+  printf '%s %-10s %-5s %4ss  %s (%s)\n' "$result" "$name" "$task" "$seconds" "$mode" "$size"
+  if [ "$result" = FAIL ]; then
+    grep -E "failed assertion|unreached cover|DONE" "$log" | sed 's/^/     /'
+  fi
+done
+
+exit "$failed"

@@ -1,0 +1,28 @@
+# =============================================================================
+# wtt_handshake.sby : handshake crossing proof and covers
+# =============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 60
+multiclock on
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL --top wtt_handshake_formal -G Width=8 wtt_sync_bit.sv wtt_sync_reset.sv wtt_handshake.sv wtt_handshake_props.sv wtt_handshake_formal.sv
+prep -top wtt_handshake_formal
+
+[files]
+../rtl/lib/wtt_sync_bit.sv
+../rtl/lib/wtt_sync_reset.sv
+../rtl/lib/wtt_handshake.sv
+wtt_handshake_props.sv
+wtt_handshake_formal.sv

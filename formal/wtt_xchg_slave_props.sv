@@ -1,0 +1,202 @@
+// =============================================================================
+// wtt_xchg_slave_props.sv : exchange table ownership and hold properties
+// =============================================================================
+
+module wtt_xchg_slave_props
+  import wtt_pkg::*;
+#(
+    parameter int unsigned Slots = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  flush,
+    input logic      [     Slots-1:0]            slot_valid,
+    input logic      [     Slots-1:0][     15:0] slot_seq,
+    input logic      [     Slots-1:0][     23:0] entry_q,
+    input logic      [     Slots-1:0][Slots-1:0] older_q,
+    input logic                                  slave_top_ready,
+    input logic                                  top_slave_take,
+    input logic      [          15:0]            slave_top_seq,
+    input logic      [EpochWidth-1:0]            slave_top_local_epoch,
+    input logic      [EpochWidth-1:0]            slave_top_remote_epoch,
+    input logic                                  slave_top_coarse,
+    input wtt_time_t                             slave_top_t1,
+    input wtt_time_t                             slave_top_t2,
+    input wtt_time_t                             slave_top_t3,
+    input wtt_time_t                             slave_top_t4
+);
+
+  // verilator lint_off SYNCASYNCNET
+
+  localparam int unsigned SlotWidth = $clog2(Slots);
+
+  typedef struct packed {
+    logic [15:0]           seq;
+    logic [EpochWidth-1:0] local_epoch;
+    logic [EpochWidth-1:0] remote_epoch;
+    logic                  coarse;
+    wtt_time_t             t1;
+    wtt_time_t             t2;
+    wtt_time_t             t3;
+    wtt_time_t             t4;
+  } chk_record_t;
+
+  // Entry layout of the table, for the helper invariants
+  typedef struct packed {
+    logic        valid;
+    logic        ready;
+    logic [15:0] seq;
+    logic        has_t1;
+    logic        has_t2;
+    logic        req_wanted;
+    logic        req_sent;
+    logic        has_t3;
+    logic        has_t4;
+  } chk_entry_t;
+
+  chk_entry_t [Slots-1:0] chk_entry;
+  logic       [Slots-1:0] chk_entry_sane;
+  logic       [Slots-1:0] chk_order_sane;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_sane
+    logic [Slots-1:0] pair_sane;
+
+    assign chk_entry[i] = chk_entry_t'(entry_q[i]);
+    assign chk_entry_sane[i] =
+        (chk_entry[i].valid || (chk_entry[i] == '0)) &&
+        (!chk_entry[i].ready || (chk_entry[i].has_t1 && chk_entry[i].has_t2 &&
+                                 chk_entry[i].has_t3 && chk_entry[i].has_t4)) &&
+        (!chk_entry[i].has_t4 || chk_entry[i].has_t3) &&
+        (!chk_entry[i].has_t3 || chk_entry[i].req_sent) &&
+        (!chk_entry[i].req_sent || chk_entry[i].has_t2) &&
+        (!chk_entry[i].req_wanted || chk_entry[i].has_t2);
+
+    // two ready entries are always ordered one way
+    for (genvar j = 0; j < Slots; j++) begin : g_pair
+      if (i == j) begin : g_same
+        assign pair_sane[j] = 1'b1;
+      end else begin : g_other
+        assign pair_sane[j] = !(chk_entry[i].ready && chk_entry[j].ready) ||
+            (older_q[i][j] != older_q[j][i]);
+      end
+    end
+
+    assign chk_order_sane[i] = &pair_sane;
+  end
+
+  // ===========================================================================
+  // Record offered to the arithmetic in the previous cycle
+  // ===========================================================================
+
+  chk_record_t chk_record;
+  chk_record_t chk_record_q;
+  logic        chk_offered_q;
+
+  assign chk_record = '{
+          seq: slave_top_seq,
+          local_epoch: slave_top_local_epoch,
+          remote_epoch: slave_top_remote_epoch,
+          coarse: slave_top_coarse,
+          t1: slave_top_t1,
+          t2: slave_top_t2,
+          t3: slave_top_t3,
+          t4: slave_top_t4
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_offered_q <= 1'b0;
+      chk_record_q  <= '0;
+    end else begin
+      chk_offered_q <= slave_top_ready && !top_slave_take;
+      chk_record_q  <= chk_record;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+`ifdef FORMAL
+  for (genvar i = 0; i < Slots; i++) begin : g_slot
+    always_comb begin
+      if (rst_n) begin
+        // an entry sits in the slot of its low sequence bits
+        f_slot_index : assert (!slot_valid[i] || slot_seq[i][SlotWidth-1:0] == SlotWidth'(i));
+      end
+    end
+
+    for (genvar j = i + 1; j < Slots; j++) begin : g_pair
+      always_comb begin
+        if (rst_n) begin
+          // at most one live entry per sequence number
+          f_one_owner : assert (!(slot_valid[i] && slot_valid[j] && slot_seq[i] == slot_seq[j]));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // an offered record stays until taken or flushed
+      f_offer_kept : assert (!chk_offered_q || slave_top_ready || flush);
+      // and does not change while offered
+      f_record_held : assert (!(chk_offered_q && slave_top_ready) || chk_record == chk_record_q);
+      // helpers
+      f_entry_sane : assert (&chk_entry_sane);
+      f_order_sane : assert (&chk_order_sane);
+      f_cover_held : cover (chk_offered_q && slave_top_ready && top_slave_take);
+    end
+  end
+`else
+  for (genvar i = 0; i < Slots; i++) begin : g_slot
+    a_slot_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid[i] |-> slot_seq[i][SlotWidth-1:0] == SlotWidth'(i));
+
+    for (genvar j = i + 1; j < Slots; j++) begin : g_pair
+      a_one_owner :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(slot_valid[i] && slot_valid[j] && (slot_seq[i] == slot_seq[j])));
+    end
+  end
+
+  a_offer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_offered_q |-> slave_top_ready || flush);
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_offered_q && slave_top_ready |-> chk_record == chk_record_q);
+
+  a_entry_sane :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_entry_sane);
+
+  a_order_sane :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_order_sane);
+`endif
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind wtt_xchg_slave wtt_xchg_slave_props #(
+    .Slots(Slots)
+) u_slave_props (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .flush                 (flush),
+    .slot_valid            (slot_valid),
+    .slot_seq              (slot_seq),
+    .entry_q               (entry_q),
+    .older_q               (older_q),
+    .slave_top_ready       (slave_top_ready),
+    .top_slave_take        (top_slave_take),
+    .slave_top_seq         (slave_top_seq),
+    .slave_top_local_epoch (slave_top_local_epoch),
+    .slave_top_remote_epoch(slave_top_remote_epoch),
+    .slave_top_coarse      (slave_top_coarse),
+    .slave_top_t1          (slave_top_t1),
+    .slave_top_t2          (slave_top_t2),
+    .slave_top_t3          (slave_top_t3),
+    .slave_top_t4          (slave_top_t4)
+);
