@@ -601,12 +601,13 @@
     if (check_truth) truth_check(r);
   endfunction
 
+  // Records count only while the node's clock domain is out of reset
   always @(posedge clk_s) begin
-    if (u_s.rec_valid) check_record(u_s.rec);
+    if (u_s.rec_valid && u_s.rst_n) check_record(u_s.rec);
   end
 
   always @(posedge clk_m) begin
-    if (u_m.rec_valid) fail("the master node published an exchange record");
+    if (u_m.rec_valid && u_m.rst_n) fail("the master node published an exchange record");
   end
 
   // ===========================================================================
@@ -731,8 +732,8 @@
       u_s.u_apb.rd(RegStatus, status_s);
       if (status_m[2+port] && status_s[2+port]) return;
       if (u_m.cycles - start > limit_cycles) begin
-        fail($sformatf("DDMTD phase on port %0d not valid after %0d cycles", port,
-                       limit_cycles));
+        fail($sformatf("DDMTD phase on port %0d not valid after %0d cycles (STATUS %h / %h)",
+                       port, limit_cycles, status_m, status_s));
         return;
       end
       repeat (100) @(posedge clk_m);

@@ -100,7 +100,7 @@
     int unsigned port;
     longint      fiber_ms;
     longint      fiber_sm;
-    port = $urandom % NumPorts;
+    port = seed % NumPorts;
     watchdog_cycles = 3_000_000;
     // Open loop: within the phase tolerance's frequency range at the full ratio too
     u_s.u_vcxo.start_ppm = rand_real(-0.3, 0.3);

@@ -1,0 +1,981 @@
+// =============================================================================
+// wtt_tests_loop.svh : closed-loop servo tests on two nodes
+// =============================================================================
+
+  // ===========================================================================
+  // Servo observation on the slave node
+  // ===========================================================================
+
+  localparam longint SysCyclesPerMs = 533_333;
+  localparam longint SysIntervalCycles = 16_384;
+  localparam longint SysStepThresh = 64'd1_048_576;
+  localparam longint SysFiber10kmFs = 64'd49_000_000_000;
+  localparam real    SysFsPerLsb = 1.0e6 / 65536.0;
+
+  wtt_servo_status_t sys_st;
+  assign sys_st = u_s.u_dut.servo_regs_status;
+
+  // Marks, cleared by sys_clear_marks
+  longint      sys_link_fs            [NumPorts];
+  longint      sys_freq_lock_fs;
+  longint      sys_freq_lock_first_fs;
+  longint      sys_phase_lock_fs;
+  longint      sys_holdover_in_fs;
+  longint      sys_holdover_out_fs;
+  int unsigned sys_freq_lock_falls;
+  int unsigned sys_phase_lock_falls;
+  int unsigned sys_holdover_entries;
+  int unsigned sys_holdover_exits;
+  int unsigned sys_slave_steps;
+  int unsigned sys_states_seen;
+  int unsigned sys_dac_loads;
+  int unsigned sys_dac_jumps;
+  bit          sys_rail_at_freq_lock;
+  int          sys_csv;
+
+  // Records that must not move the word in PHASE: large ones, and coarse ones
+  // (a run of coarse records, restarted by every valid record)
+  bit          sys_watch_hold;
+  int unsigned sys_large_recs;
+  int unsigned sys_coarse_recs;
+  int unsigned sys_hold_moves;
+  longint      sys_hold_until;
+
+  // Cycle marks on the slave clock
+  longint      sys_last_rec_cyc;
+  longint      sys_last_large_cyc;
+  longint      sys_step_cyc   [$];
+  real         sys_step_amount[$];
+  longint      sys_cal_cyc;
+
+  wtt_servo_status_t sys_st_q;
+  logic [7:0]        sys_epoch_q;
+  logic [19:0]       sys_dac_q;
+  wtt_stamp_t        sys_now_q;
+  wtt_calib_t        sys_cal_q;
+
+  initial begin
+    sys_csv = 0;
+    sys_watch_hold = 1'b0;
+    sys_st_q = '0;
+    sys_epoch_q = '0;
+    sys_dac_q = DacNominal;
+    sys_now_q = '0;
+    sys_cal_q = '0;
+    sys_last_rec_cyc = 0;
+    sys_last_large_cyc = 0;
+    sys_cal_cyc = 0;
+    sys_link_fs[0] = 0;
+    sys_link_fs[1] = 0;
+    sys_clear_marks();
+  end
+
+  function automatic void sys_clear_marks();
+    sys_freq_lock_fs       = 0;
+    sys_freq_lock_first_fs = 0;
+    sys_phase_lock_fs      = 0;
+    sys_holdover_in_fs     = 0;
+    sys_holdover_out_fs    = 0;
+    sys_freq_lock_falls    = 0;
+    sys_phase_lock_falls   = 0;
+    sys_holdover_entries   = 0;
+    sys_holdover_exits     = 0;
+    sys_slave_steps        = 0;
+    sys_states_seen        = 0;
+    sys_dac_loads          = 0;
+    sys_dac_jumps          = 0;
+    sys_rail_at_freq_lock  = 1'b0;
+    sys_large_recs         = 0;
+    sys_coarse_recs        = 0;
+    sys_hold_moves         = 0;
+    sys_hold_until         = 0;
+  endfunction
+
+  always @(posedge user_rx_link_up_s[0]) sys_link_fs[0] = longint'($time);
+  always @(posedge user_rx_link_up_s[1]) sys_link_fs[1] = longint'($time);
+
+  function automatic longint sys_abs64(longint v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  // Record class as the servo sees it
+  function automatic bit sys_rec_large(wtt_xrec_t r);
+    return !r.coarse && (r.offset_wide || sys_abs64(r.offset) > SysStepThresh);
+  endfunction
+
+  // Values are read mid-cycle, where every flop has settled
+  always @(negedge clk_s) begin
+    wtt_servo_status_t st;
+    st = sys_st;
+    if (st.freq_lock && !sys_st_q.freq_lock) begin
+      sys_freq_lock_fs = longint'($time);
+      if (sys_freq_lock_first_fs == 0) begin
+        sys_freq_lock_first_fs = longint'($time);
+        sys_rail_at_freq_lock  = st.rail_high | st.rail_low;
+      end
+    end
+    if (!st.freq_lock && sys_st_q.freq_lock) sys_freq_lock_falls++;
+    if (st.phase_lock && !sys_st_q.phase_lock) sys_phase_lock_fs = longint'($time);
+    if (!st.phase_lock && sys_st_q.phase_lock) sys_phase_lock_falls++;
+    if (st.state == SERVO_HOLDOVER && sys_st_q.state != SERVO_HOLDOVER) begin
+      sys_holdover_entries++;
+      sys_holdover_in_fs = longint'($time);
+    end
+    if (st.state != SERVO_HOLDOVER && sys_st_q.state == SERVO_HOLDOVER) begin
+      sys_holdover_exits++;
+      sys_holdover_out_fs = longint'($time);
+    end
+    sys_states_seen |= 1 << int'(st.state);
+    if (now_s.epoch != sys_epoch_q) begin
+      sys_slave_steps++;
+      sys_step_cyc.push_back(u_s.cycles);
+      sys_step_amount.push_back(real'(to_lsb(now_s.value) - to_lsb(sys_now_q.value)) -
+                                real'(PeriodLsb));
+      if (sys_step_cyc.size() > 64) begin
+        void'(sys_step_cyc.pop_front());
+        void'(sys_step_amount.pop_front());
+      end
+    end
+    sys_epoch_q = now_s.epoch;
+    sys_now_q = now_s;
+    if (u_s.rec_valid) begin
+      sys_last_rec_cyc = u_s.cycles;
+      if (sys_rec_large(u_s.rec) && u_s.rec.local_epoch == now_s.epoch) begin
+        sys_last_large_cyc = u_s.cycles;
+      end
+    end
+    if (u_s.u_dut.regs_all_cfg.calib[0] != sys_cal_q) sys_cal_cyc = u_s.cycles;
+    sys_cal_q = u_s.u_dut.regs_all_cfg.calib[0];
+
+    // Word continuity: a load never moves the word by half its range
+    if (!u_s.rst_n) sys_dac_q = DacNominal;
+    if (u_s.dac_load) begin
+      int delta;
+      sys_dac_loads++;
+      delta = int'(u_s.dac_word) - int'(sys_dac_q);
+      if (delta > 262144 || delta < -262144) sys_dac_jumps++;
+      sys_dac_q = u_s.dac_word;
+      if (u_s.cycles <= sys_hold_until && st.state != SERVO_HOLDOVER) sys_hold_moves++;
+    end
+
+    // Records that must leave the word alone
+    if (u_s.rec_valid && sys_watch_hold && u_s.rec.local_epoch == now_s.epoch &&
+        st.state == SERVO_PHASE) begin
+      if (u_s.rec.coarse) begin
+        sys_coarse_recs++;
+        sys_hold_until = u_s.cycles + 100;
+      end else begin
+        sys_coarse_recs = 0;
+        if (sys_rec_large(u_s.rec)) begin
+          sys_large_recs++;
+          sys_hold_until = u_s.cycles + 100;
+        end
+      end
+    end
+    if (u_s.rec_valid) sys_csv_row("X");
+    else if (u_s.dac_load) sys_csv_row("D");
+    sys_st_q = st;
+  end
+
+  // ===========================================================================
+  // Exchange log for the loop model
+  // ===========================================================================
+
+  // Columns: kind (X record, D other word load), time_ns, seq, offset (2^-16 ns),
+  // true_offset_ps (slave minus master now), freq_error (2^-40), dac_word,
+  // servo state, FREQ_LOCK, PHASE_LOCK, coarse
+  task automatic sys_csv_open();
+    string dir;
+    string path;
+    if (!$value$plusargs("CSV_DIR=%s", dir)) dir = "build";
+    path = $sformatf("%s/%s_%0d.csv", dir, test_name, seed);
+    sys_csv = $fopen(path, "w");
+    if (sys_csv == 0) begin
+      path = $sformatf("%s_%0d.csv", test_name, seed);
+      sys_csv = $fopen(path, "w");
+    end
+    if (sys_csv == 0) begin
+      fail("cannot open the exchange log");
+      return;
+    end
+    $display("exchange log %s", path);
+    $fdisplay(sys_csv, "kind,time_ns,seq,offset,true_offset_ps,freq_error,dac_word,state,%s",
+              "freq_lock,phase_lock,coarse");
+  endtask
+
+  function automatic real sys_true_offset_ps();
+    return true_offset_lsb(longint'($time) - 64'd20_000_000) / LsbPerPs;
+  endfunction
+
+  function automatic void sys_csv_row(string kind);
+    if (sys_csv == 0) return;
+    $fdisplay(sys_csv, "%s,%.3f,%0d,%0d,%.2f,%0d,%0d,%0d,%0d,%0d,%0d", kind,
+              real'($time) / 1.0e6, u_s.rec.seq, u_s.rec.offset, sys_true_offset_ps(),
+              sys_st.freq_error, u_s.dac_word, int'(sys_st.state), sys_st.freq_lock,
+              sys_st.phase_lock, u_s.rec.coarse);
+  endfunction
+
+  task automatic sys_csv_close();
+    if (sys_csv != 0) $fclose(sys_csv);
+    sys_csv = 0;
+  endtask
+
+  // ===========================================================================
+  // Bring-up and waits
+  // ===========================================================================
+
+  // Phase gains scaled for sync interval 2^s (reset values hold for s = 17)
+  task automatic sys_servo_config(int unsigned s);
+    u_s.u_apb.wr(RegPhaseKp, {11'h0, 5'(s - 14), 16'd47787});
+    u_s.u_apb.wr(RegPhaseKi, {11'h0, 5'(s - 10), 16'd54613});
+  endtask
+
+  // Two nodes over a 10 km link with 5 ps jitter; the servo is enabled before
+  // the link comes up, so lock times count from the slave port's link-up
+  task automatic sys_loop_up(int unsigned port, real slave_ppm, bit servo,
+                             longint fiber_fs = SysFiber10kmFs);
+    longint fiber_ms;
+    longint fiber_sm;
+    xport = port;
+    check_truth = 1'b0;
+    u_m.u_vcxo.jitter_fs = 5000.0;
+    u_s.u_vcxo.jitter_fs = 5000.0;
+    u_s.u_vcxo.start_ppm = slave_ppm;
+    fiber_ms = fiber_fs + rand_range(0, 64'd400_000_000);
+    fiber_sm = fiber_ms + rand_range(-64'd40_000_000, 64'd40_000_000);
+    $display("port %0d fibers %0d / %0d fs, slave start %.2f ppm, pull range %.1f ppm", port,
+             fiber_ms, fiber_sm, slave_ppm, u_s.u_vcxo.pull_limit_ppm);
+    setup_links(port, fiber_ms, fiber_sm);
+    calib_from_links(port);
+    release_resets();
+    configure_node(1'b0, port);
+    configure_node(1'b1, port);
+    sys_servo_config(14);
+    sys_clear_marks();
+    if (servo) u_s.u_apb.tt_enable(32'h1);
+    wait_link(port, 400_000);
+  endtask
+
+  // Restart the whole slave node at a new oscillator error; the receive reset
+  // is released last, so the link comes up with the servo already enabled
+  task automatic sys_restart_slave(real slave_ppm);
+    u_s.rst_n = 1'b0;
+    u_s.dmtd_rst_n = 1'b0;
+    u_s.presetn = 1'b0;
+    u_s.rx_rst_n = '0;
+    u_s.u_vcxo.start_ppm = slave_ppm;
+    repeat (50) @(posedge clk_s);
+    u_s.presetn = 1'b1;
+    u_s.rst_n = 1'b1;
+    u_s.dmtd_rst_n = 1'b1;
+    repeat (40) @(posedge u_s.pclk);
+    configure_node(1'b1, xport);
+    sys_servo_config(14);
+    sys_clear_marks();
+    u_s.u_apb.tt_enable(32'h1);
+    u_s.rx_rst_n = '1;
+    wait_link(xport, 400_000);
+  endtask
+
+  // 0 FREQ_LOCK, 1 PHASE_LOCK, 2 HOLDOVER, 3 not HOLDOVER, 4 PHASE_LOCK low,
+  // 5 state equal to arg, 6 rail low, 7 no rail
+  function automatic bit sys_cond(int unsigned kind, int unsigned arg);
+    case (kind)
+      0: return sys_st.freq_lock;
+      1: return sys_st.phase_lock;
+      2: return sys_st.state == SERVO_HOLDOVER;
+      3: return sys_st.state != SERVO_HOLDOVER;
+      4: return !sys_st.phase_lock;
+      5: return int'(sys_st.state) == int'(arg);
+      6: return sys_st.rail_low;
+      default: return !sys_st.rail_low && !sys_st.rail_high;
+    endcase
+  endfunction
+
+  task automatic sys_wait(int unsigned kind, longint limit_cycles, output bit ok,
+                          input int unsigned arg = 0);
+    longint start;
+    start = u_s.cycles;
+    ok = 1'b0;
+    forever begin
+      if (sys_cond(kind, arg)) begin
+        ok = 1'b1;
+        #1;
+        return;
+      end
+      if (u_s.cycles - start > limit_cycles) return;
+      @(negedge clk_s);
+    end
+  endtask
+
+  function automatic real sys_ms(longint fs);
+    return real'(fs) / 1.0e12;
+  endfunction
+
+  function automatic real sys_intervals(longint fs);
+    return real'(fs) / (real'(SysIntervalCycles) * real'(PeriodFs));
+  endfunction
+
+  task automatic sys_status(output logic [31:0] status);
+    u_s.u_apb.rd(RegStatus, status);
+  endtask
+
+  // Frequency lock within 2 ms of link-up, phase lock within 300 sync
+  // intervals after it
+  task automatic sys_acquire(string label, output bit ok);
+    bit          got;
+    logic [31:0] status;
+    real         fl_ms;
+    real         pl_int;
+    int unsigned recs0;
+    ok = 1'b0;
+    sys_wait(0, 3 * SysCyclesPerMs, got);
+    if (!got) begin
+      fail($sformatf("%s: no FREQ_LOCK within 3 ms of link-up", label));
+      return;
+    end
+    recs0 = recs_seen;
+    fl_ms = sys_ms(sys_freq_lock_first_fs - sys_link_fs[xport]);
+    $display("%s: FREQ_LOCK %.3f ms after link-up (limit 2 ms), word %h", label, fl_ms,
+             u_s.dac_word);
+    if (fl_ms > 2.0) fail($sformatf("%s: FREQ_LOCK %.3f ms after link-up", label, fl_ms));
+    sys_status(status);
+    if (!status[6] && sys_st.freq_lock) fail($sformatf("%s: STATUS misses FREQ_LOCK", label));
+    sys_wait(1, 330 * SysIntervalCycles, got);
+    if (!got) begin
+      fail($sformatf("%s: no PHASE_LOCK within 330 sync intervals of FREQ_LOCK", label));
+      return;
+    end
+    pl_int = sys_intervals(sys_phase_lock_fs - sys_freq_lock_first_fs);
+    $display("%s: PHASE_LOCK %.1f sync intervals (%0d records) after FREQ_LOCK (limit 300)",
+             label, pl_int, recs_seen - recs0);
+    if (pl_int > 300.0) fail($sformatf("%s: PHASE_LOCK after %.1f intervals", label, pl_int));
+    sys_status(status);
+    if (!status[7] && sys_st.phase_lock) fail($sformatf("%s: STATUS misses PHASE_LOCK", label));
+    ok = 1'b1;
+  endtask
+
+  // Relock after a disturbance: PHASE_LOCK within 300 intervals, then held
+  // over two more records when hold is set
+  task automatic sys_relock(string label, bit hold = 1'b0);
+    bit          got;
+    longint      start;
+    int unsigned falls;
+    start = longint'($time);
+    sys_wait(1, 330 * SysIntervalCycles, got);
+    if (!got) fail($sformatf("%s: no relock within 330 sync intervals", label));
+    else $display("%s: PHASE_LOCK again after %.1f sync intervals", label,
+                  sys_intervals(longint'($time) - start));
+    if (got && hold) begin
+      falls = sys_phase_lock_falls;
+      wait_recs(2, 4 * SysIntervalCycles);
+      if (sys_phase_lock_falls != falls) fail($sformatf("%s: PHASE_LOCK not held", label));
+    end
+  endtask
+
+  // Word held while in HOLDOVER and equal to the integrator
+  task automatic sys_check_holdover_word(string label, longint span_cycles);
+    logic [31:0] word;
+    logic [31:0] integ;
+    logic [31:0] word2;
+    int unsigned loads;
+    u_s.u_apb.rd(RegDacWord, word);
+    u_s.u_apb.rd(RegIntegrator, integ);
+    loads = sys_dac_loads;
+    repeat (int'(span_cycles)) @(posedge clk_s);
+    u_s.u_apb.rd(RegDacWord, word2);
+    if (sys_st.state != SERVO_HOLDOVER) begin
+      fail($sformatf("%s: HOLDOVER left before the word was checked", label));
+      return;
+    end
+    if (word[19:0] != integ[31:12]) begin
+      fail($sformatf("%s: word %h in HOLDOVER is not the integrator %h", label, word[19:0],
+                     integ[31:12]));
+    end
+    if (word2 != word || sys_dac_loads != loads) begin
+      fail($sformatf("%s: word moved in HOLDOVER (%h to %h, %0d loads)", label, word[19:0],
+                     word2[19:0], sys_dac_loads - loads));
+    end
+  endtask
+
+  task automatic sys_link_slip(int unsigned id, output int b, output int par);
+    case (id)
+      0: begin
+        b = int'(g_link[0].u_ms.bitslip);
+        par = int'(g_link[0].u_ms.parity);
+      end
+      1: begin
+        b = int'(g_link[0].u_sm.bitslip);
+        par = int'(g_link[0].u_sm.parity);
+      end
+      2: begin
+        b = int'(g_link[1].u_ms.bitslip);
+        par = int'(g_link[1].u_ms.parity);
+      end
+      default: begin
+        b = int'(g_link[1].u_sm.bitslip);
+        par = int'(g_link[1].u_sm.parity);
+      end
+    endcase
+  endtask
+
+  function automatic void sys_check_word_range(string label);
+    if (sys_dac_jumps != 0) fail($sformatf("%s: %0d word loads jumped by half the range", label,
+                                           sys_dac_jumps));
+  endfunction
+
+  // ===========================================================================
+  // lock_10km: lock from +20 ppm and from -20 ppm over 10 km (DR-2, DR-3)
+  // ===========================================================================
+
+  task automatic test_lock_10km();
+    bit  ok;
+    real ppm[2];
+    int  runs;
+    ppm[0] = 20.0;
+    ppm[1] = -20.0;
+    runs = 2;
+    if ($value$plusargs("LOCK_PPM=%f", ppm[0])) runs = 1;
+    watchdog_cycles = 20 * SysCyclesPerMs * runs;
+    sys_csv_open();
+    sys_loop_up(0, ppm[0], 1'b1);
+    for (int i = 0; i < runs; i++) begin
+      string label;
+      label = $sformatf("start %.1f ppm", ppm[i]);
+      if (i > 0) sys_restart_slave(ppm[i]);
+      sys_acquire(label, ok);
+      if (!ok) break;
+
+      // Records of the locked loop pass the true-time checks
+      check_truth = 1'b1;
+      wait_truth(4, 8 * SysIntervalCycles);
+      check_truth = 1'b0;
+      $display("%s: true offset %.1f ps, word %h", label, sys_true_offset_ps(), u_s.dac_word);
+      sys_check_word_range(label);
+    end
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // lock_full_ratio: short acquisitions at the full DDMTD ratio (DR-2)
+  // ===========================================================================
+
+  task automatic test_lock_full_ratio();
+    bit  got;
+    real ppm[2];
+    ppm[0] = 20.0;
+    ppm[1] = -20.0;
+    watchdog_cycles = 12 * SysCyclesPerMs;
+    if (Log2N != 14) begin
+      fail($sformatf("lock_full_ratio needs the Log2N 14 build, this one is %0d", Log2N));
+      return;
+    end
+    sys_csv_open();
+    sys_loop_up(0, ppm[0], 1'b1);
+    for (int i = 0; i < 2; i++) begin
+      real fl_ms;
+      if (i > 0) sys_restart_slave(ppm[i]);
+      sys_wait(0, 3 * SysCyclesPerMs, got);
+      if (!got) begin
+        fail($sformatf("start %.1f ppm: no FREQ_LOCK within 3 ms at the full ratio", ppm[i]));
+        break;
+      end
+      fl_ms = sys_ms(sys_freq_lock_first_fs - sys_link_fs[xport]);
+      $display("start %.1f ppm: FREQ_LOCK %.3f ms after link-up at N = 16384, word %h",
+               ppm[i], fl_ms, u_s.dac_word);
+      if (fl_ms > 2.0) fail($sformatf("FREQ_LOCK %.3f ms after link-up", fl_ms));
+
+      // First step decided and the phase loop entered
+      sys_wait(5, 20 * SysIntervalCycles, got, int'(SERVO_PHASE));
+      if (!got) fail($sformatf("start %.1f ppm: PHASE not entered", ppm[i]));
+      if (sys_freq_lock_falls != 0) fail("FREQ_LOCK fell during the acquisition");
+      sys_check_word_range("full ratio");
+    end
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // steady_state: true offset over 2,000 exchanges after phase lock
+  // ===========================================================================
+
+  task automatic test_steady_state();
+    int unsigned count;
+    int unsigned s;
+    bit          ok;
+    real         sum;
+    real         sum2;
+    real         worst;
+    real         mean;
+    real         sd;
+    real         rms;
+    int unsigned falls;
+    int unsigned steps;
+    if (!$value$plusargs("SS_EXCHANGES=%d", count)) count = 2000;
+    if (!$value$plusargs("SS_SYNC_LOG2=%d", s)) s = 14;
+    watchdog_cycles = 25 * SysCyclesPerMs + (longint'(count) + 20) * (longint'(1) << s) * 11 / 10;
+    sys_csv_open();
+    sys_loop_up(0, 3.0, 1'b1);
+    if (s != 14) begin
+      u_m.u_apb.wr(RegSyncCfg, s);
+      u_s.u_apb.wr(RegSyncCfg, s);
+      sys_servo_config(s);
+    end
+    sys_acquire("steady state", ok);
+    if (!ok) return;
+
+    // Let the integrator settle before measuring
+    wait_recs(32, 40 * (longint'(1) << s));
+    $display("steady state: measuring %0d exchanges at interval 2^%0d", count, s);
+    $fflush();
+    void'($system("date +'steady_state measurement start %s.%N s'"));
+    sum = 0.0;
+    sum2 = 0.0;
+    worst = 0.0;
+    falls = sys_phase_lock_falls;
+    steps = sys_slave_steps;
+    for (int unsigned i = 0; i < count; i++) begin
+      real x;
+      wait_recs(1, 4 * (longint'(1) << s));
+      x = sys_true_offset_ps();
+      sum += x;
+      sum2 += x * x;
+      if (absr(x) > worst) worst = absr(x);
+      if (errors != 0) break;
+    end
+    $fflush();
+    void'($system("date +'steady_state measurement end %s.%N s'"));
+    mean = sum / real'(count);
+    rms = $sqrt(sum2 / real'(count));
+    sd = $sqrt((sum2 / real'(count)) - mean * mean);
+    $display("steady state over %0d exchanges: mean %.2f ps, RMS about the mean %.2f ps, %s %.2f ps, worst %.2f ps",
+             count, mean, sd, "RMS about zero", rms, worst);
+    if (absr(mean) > 50.0) fail($sformatf("steady-state mean offset %.2f ps (limit 50)", mean));
+    if (sd > 15.0) fail($sformatf("steady-state RMS offset %.2f ps (limit 15)", sd));
+    if (sys_phase_lock_falls != falls) fail("PHASE_LOCK fell during the measurement");
+    if (sys_slave_steps != steps) fail("the slave stepped during the measurement");
+    sys_check_word_range("steady state");
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // holdover_relink: link drop, missed exchanges and role change (DR-5)
+  // ===========================================================================
+
+  task automatic test_holdover_relink();
+    bit          ok;
+    bit          got;
+    logic [31:0] status;
+    int unsigned c0[NumCounts];
+    int unsigned c1[NumCounts];
+    logic [15:0] cut_seq;
+    int unsigned exits;
+    watchdog_cycles = 60 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, 4.0, 1'b1);
+    sys_acquire("initial lock", ok);
+    if (!ok) return;
+    wait_recs(2, 4 * SysIntervalCycles);
+
+    // Link dropped mid-exchange
+    read_counts(1'b1, 0, c0);
+    wait_marker(0, 6, 3 * SysIntervalCycles);
+    cut_seq = 16'(lk_stat(0, 9) % 65536);
+    fork
+      lk_realign(0, 30_000);
+      begin
+        sys_wait(2, 2_000, got);
+        if (!got) fail("link drop: no HOLDOVER within 2,000 cycles");
+        else begin
+          if (sys_st.freq_lock || sys_st.phase_lock) fail("link drop: lock flags stay in HOLDOVER");
+          sys_status(status);
+          if (!status[8] || status[0]) fail($sformatf("link drop: STATUS %h", status));
+          sys_check_holdover_word("link drop", 10_000);
+        end
+      end
+    join
+    wait_link(0, 200_000);
+    sys_wait(3, 4 * SysIntervalCycles, got);
+    if (!got) fail("link drop: HOLDOVER not left after relink");
+    read_counts(1'b1, 0, c1);
+    check_count_delta("link_down", c0[CountLinkDown], c1[CountLinkDown], 1);
+    check_count_delta("freed", c0[CountFreed], c1[CountFreed], 1);
+    if (seq_published(cut_seq)) fail("link drop: the cut exchange was published");
+    sys_relock("link drop", 1'b1);
+
+    // Missed exchanges with the link up: master role disabled
+    begin
+      logic   err;
+      longint t_write;
+      t_write = longint'($time);
+      u_m.u_apb.tt_set_roles(ROLE_DISABLED, ROLE_DISABLED, err);
+      sys_wait(2, 14 * SysIntervalCycles, got);
+      if (!got) fail("master disabled: no HOLDOVER after 14 intervals");
+      else begin
+        $display("master disabled: HOLDOVER %.1f intervals after the role write",
+                 sys_intervals(sys_holdover_in_fs - t_write));
+        sys_status(status);
+        if (!status[0]) fail("master disabled: the link went down");
+        sys_check_holdover_word("master disabled", 5_000);
+
+        // Left only by a valid exchange, although link and frequency are fine
+        exits = sys_holdover_exits;
+        repeat (int'(6 * SysIntervalCycles)) @(posedge clk_s);
+        sys_status(status);
+        if (sys_holdover_exits != exits) fail("missed-exchange HOLDOVER left with no exchange");
+        if (!status[0] || !status[4]) $display("note: link or frequency not valid (%h)", status);
+      end
+      u_m.u_apb.tt_set_roles(ROLE_MASTER, ROLE_DISABLED, err);
+      sys_wait(3, 8 * SysIntervalCycles, got);
+      if (!got) fail("master enabled again: HOLDOVER not left");
+      sys_relock("master role restored", 1'b1);
+    end
+
+    // Missed exchanges with the link up: master clk domain reset
+    u_m.rst_n = 1'b0;
+    sys_wait(2, 14 * SysIntervalCycles, got);
+    if (!got) fail("master reset: no HOLDOVER after 14 intervals");
+    else begin
+      sys_status(status);
+      if (!status[0]) fail("master reset: the link went down");
+      sys_check_holdover_word("master reset", 5_000);
+    end
+    u_m.rst_n = 1'b1;
+    repeat (20) @(posedge u_m.pclk);
+    configure_node(1'b0, 0);
+    begin
+      int unsigned steps;
+      steps = sys_slave_steps;
+      sys_wait(3, 20 * SysIntervalCycles, got);
+      if (!got) fail("master reset: HOLDOVER not left after the master restarted");
+      sys_relock("master reset", 1'b1);
+      if (sys_slave_steps == steps) fail("master reset: the slave never stepped to the new time");
+    end
+
+    // Role change on the slave node
+    begin
+      logic err;
+      int unsigned entries;
+      entries = sys_holdover_entries;
+      u_s.u_apb.tt_set_roles(ROLE_DISABLED, ROLE_DISABLED, err);
+      sys_wait(2, 2_000, got);
+      if (!got) fail("role change: no HOLDOVER");
+      else sys_check_holdover_word("role change", 10_000);
+      u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_DISABLED, err);
+      sys_wait(3, 4 * SysIntervalCycles, got);
+      if (!got) fail("role restored: HOLDOVER not left");
+      sys_relock("role restored", 1'b1);
+    end
+    sys_check_word_range("holdover");
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // master_step_relock: the master steps 1 s under a locked slave (DR-6)
+  // ===========================================================================
+
+  task automatic test_master_step_relock();
+    bit          ok;
+    bit          got;
+    int unsigned falls_f;
+    int unsigned falls_p;
+    int unsigned steps;
+    logic [31:0] runs;
+    watchdog_cycles = 30 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, -6.0, 1'b1);
+    sys_acquire("initial lock", ok);
+    if (!ok) return;
+    u_s.u_apb.rd(RegRuns, runs);
+    falls_f = sys_freq_lock_falls;
+    falls_p = sys_phase_lock_falls;
+    steps = sys_slave_steps;
+    sys_large_recs = 0;
+    sys_hold_moves = 0;
+    sys_watch_hold = 1'b1;
+    u_m.u_apb.tt_step(1, 0, 1'b0);
+    while (sys_slave_steps == steps && u_s.cycles < watchdog_cycles) @(posedge clk_s);
+    $display("slave stepped after %0d large records (step_run %0d)", sys_large_recs, runs[31:24]);
+    if (sys_large_recs != int'(runs[31:24])) begin
+      fail($sformatf("slave stepped after %0d large records, step_run is %0d", sys_large_recs,
+                     runs[31:24]));
+    end
+    if (sys_hold_moves != 0) fail($sformatf("%0d word loads after large records", sys_hold_moves));
+    repeat (200) @(posedge clk_s);
+    sys_watch_hold = 1'b0;
+    if (sys_phase_lock_falls == falls_p) fail("PHASE_LOCK did not fall at the slave step");
+    sys_relock("after the master step");
+    if (sys_freq_lock_falls != falls_f) fail("FREQ_LOCK fell across the master step");
+    $display("true offset after relock %.1f ps", sys_true_offset_ps());
+    if (absr(sys_true_offset_ps()) > 1000.0) fail("slave time not within 1 ns after relock");
+    sys_check_word_range("master step");
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // dac_saturation: pull range narrowed to the start error (DR-10)
+  // ===========================================================================
+
+  task automatic test_dac_saturation();
+    bit          got;
+    logic [31:0] status;
+    logic [31:0] integ;
+    logic [31:0] word;
+    watchdog_cycles = 40 * SysCyclesPerMs;
+    u_s.u_vcxo.pull_limit_ppm = 20.0;
+    sys_csv_open();
+
+    // Beyond the pull range: the word rides the lower rail, no lock
+    sys_loop_up(0, 22.0, 1'b1);
+    sys_wait(6, 4 * SysCyclesPerMs, got);
+    if (!got) begin
+      fail("start beyond the pull range: word never reached the lower rail");
+      return;
+    end
+    $display("lower rail reached %.3f ms after link-up", sys_ms(longint'($time) -
+                                                                sys_link_fs[0]));
+    repeat (int'(SysCyclesPerMs)) @(posedge clk_s);
+    sys_status(status);
+    u_s.u_apb.rd(RegIntegrator, integ);
+    u_s.u_apb.rd(RegDacWord, word);
+    $display("at the rail: STATUS %h, word %h, integrator %h", status, word, integ);
+    if (!status[10] || status[9]) fail($sformatf("rail status wrong at the lower rail: %h", status));
+    if (word[19:0] != 20'h0) fail($sformatf("word %h at the lower rail", word[19:0]));
+    if (integ[31:12] != 20'h0) fail($sformatf("integrator %h wound past the rail", integ));
+    if (sys_freq_lock_first_fs != 0) fail("FREQ_LOCK with the frequency error outside the range");
+
+    // Error just inside: lock judged from the measured error, on the rail
+    u_s.u_vcxo.start_ppm = 20.4;
+    sys_wait(0, 3 * SysCyclesPerMs, got);
+    if (!got) fail("residual 0.4 ppm on the rail: no FREQ_LOCK");
+    else if (!sys_rail_at_freq_lock) $display("note: word left the rail before FREQ_LOCK");
+    else $display("FREQ_LOCK with the word on the rail");
+    u_s.u_apb.rd(RegIntegrator, integ);
+    if (integ[31:12] > 20'h1) fail($sformatf("integrator %h wound past the rail", integ));
+
+    // Back inside the pull range: word leaves the rail once the offset gathered
+    // on the rail is worked off (2,000 LSB per interval at 1 ppm), lock returns
+    u_s.u_vcxo.start_ppm = 19.0;
+    sys_wait(7, 300 * SysIntervalCycles, got);
+    if (!got) fail("error back inside the range: word stays on the rail");
+    else $display("rail left after %.1f sync intervals, word %h, offset %.1f ps", sys_intervals(
+        longint'($time) - sys_freq_lock_first_fs), u_s.dac_word, sys_true_offset_ps());
+    sys_wait(1, 330 * SysIntervalCycles, got);
+    if (!got) fail("error back inside the range: no PHASE_LOCK within 330 intervals");
+    sys_status(status);
+    if (status[10:9] != 2'b00) fail($sformatf("rail status still set: %h", status));
+    sys_check_word_range("saturation");
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // coarse_holdover: DDMTD reset alone on a locked slave
+  // ===========================================================================
+
+  task automatic test_coarse_holdover();
+    bit          ok;
+    bit          got;
+    logic [31:0] missed;
+    real         worst;
+    watchdog_cycles = 30 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, 5.0, 1'b1);
+    sys_acquire("initial lock", ok);
+    if (!ok) return;
+    u_s.u_apb.rd(RegMissedRun, missed);
+    sys_coarse_recs = 0;
+    sys_hold_moves = 0;
+    sys_watch_hold = 1'b1;
+    u_s.dmtd_rst_n = 1'b0;
+    worst = 0.0;
+    for (int i = 0; i < 16 && sys_st.state != SERVO_HOLDOVER; i++) begin
+      wait_recs(1, 3 * SysIntervalCycles);
+      if (absr(sys_true_offset_ps()) > worst) worst = absr(sys_true_offset_ps());
+    end
+    sys_wait(2, 2 * SysIntervalCycles, got);
+    sys_watch_hold = 1'b0;
+    if (!got) fail("coarse records: no HOLDOVER");
+    $display("HOLDOVER after %0d coarse records in PHASE (MISSED_RUN %0d)", sys_coarse_recs,
+             missed[7:0]);
+    if (sys_coarse_recs != 32'(missed[7:0])) fail("HOLDOVER not after MISSED_RUN coarse records");
+    if (sys_hold_moves != 0) fail($sformatf("%0d word loads after coarse records", sys_hold_moves));
+    for (int i = 0; i < 4; i++) begin
+      wait_recs(1, 3 * SysIntervalCycles);
+      if (absr(sys_true_offset_ps()) > worst) worst = absr(sys_true_offset_ps());
+    end
+    if (sys_st.state != SERVO_HOLDOVER) fail("coarse records ended the HOLDOVER");
+    $display("worst true offset during coarse records and HOLDOVER %.1f ps", worst);
+    if (worst > 250.0) fail($sformatf("offset reached %.1f ps (PHASE_UNLOCK 250 ps)", worst));
+    u_s.dmtd_rst_n = 1'b1;
+    sys_wait(3, 40 * SysIntervalCycles, got);
+    if (!got) fail("DDMTD back: HOLDOVER not left");
+    sys_relock("DDMTD back");
+    sys_check_word_range("coarse");
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // freq_lock_kept: FREQ_LOCK across the first step and a brief link drop
+  // ===========================================================================
+
+  task automatic test_freq_lock_kept();
+    bit  got;
+    int  b;
+    int  par;
+    int unsigned steps;
+    watchdog_cycles = 30 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, -8.0, 1'b1);
+
+    // Master one second ahead, so the first valid record steps the slave
+    u_m.u_apb.tt_step(1, 0, 1'b0);
+    sys_wait(0, 3 * SysCyclesPerMs, got);
+    if (!got) begin
+      fail("no FREQ_LOCK");
+      return;
+    end
+    steps = sys_slave_steps;
+    sys_wait(5, 30 * SysIntervalCycles, got, int'(SERVO_PHASE));
+    if (!got) fail("PHASE not entered after FREQ_LOCK");
+    if (sys_slave_steps == steps) fail("the first valid record did not step the slave");
+    if (sys_freq_lock_falls != 0) fail("FREQ_LOCK fell across the first step");
+    sys_relock("first lock");
+
+    // Brief drop, same bitslip, frequency stays below the threshold
+    sys_link_slip(0, b, par);
+    sys_states_seen = 0;
+    fork
+      lk_realign(0, 100, b, par);
+      begin
+        sys_wait(2, 2_000, got);
+        if (!got) fail("brief drop: no HOLDOVER");
+      end
+    join
+    sys_wait(3, 4 * SysIntervalCycles, got);
+    if (!got) fail("brief drop: HOLDOVER not left");
+    else begin
+      repeat (100) @(negedge clk_s);
+      if (!sys_st.freq_lock) fail("brief drop: FREQ_LOCK not set on leaving HOLDOVER");
+      if ((sys_states_seen & (1 << int'(SERVO_FREQ))) != 0) fail("brief drop: FREQ entered again");
+      $display("brief drop: HOLDOVER for %.2f us, FREQ_LOCK back at once",
+               real'(sys_holdover_out_fs - sys_holdover_in_fs) / 1.0e9);
+    end
+    sys_relock("after the brief drop");
+    if (sys_freq_lock_falls != 1) fail($sformatf("FREQ_LOCK fell %0d times", sys_freq_lock_falls));
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // marker_bit_error: DELAY_REQ sequence changed, code error on the next K28.5
+  // ===========================================================================
+
+  bit                        sys_mbe_arm;
+  bit                        sys_mbe_done;
+  logic [15:0]               sys_mbe_seq;
+  logic [15:0]               sys_mbe_seq_new;
+  logic [NumPorts-1:0][15:0] sys_mbe_data;
+  logic [NumPorts-1:0][1:0]  sys_mbe_err;
+
+  initial begin
+    sys_mbe_arm = 1'b0;
+    sys_mbe_done = 1'b0;
+  end
+
+  // Master receive of port 0: find a DELAY_REQ, flip a bit of its low sequence
+  // character, and flag the code error only on the next word's K28.5
+  initial begin
+    forever begin
+      @(posedge rx_clk_m[0]);
+      if (!sys_mbe_arm) continue;
+      if (pcs_rx_k_m[0] == 2'b01 && pcs_rx_data_m[0] == {TypeDelayReq, CharK28p5}) begin
+        // Lane 0: sequence in the next cycle, next K28.5 in the one after
+        @(negedge rx_clk_m[0]);
+        #1;
+        sys_mbe_seq = pcs_rx_data_m[0];
+        sys_mbe_seq_new = {pcs_rx_data_m[0][7:0], pcs_rx_data_m[0][15:8] ^ 8'h80};
+        sys_mbe_seq = {sys_mbe_seq[7:0], sys_mbe_seq[15:8]};
+        sys_mbe_data = pcs_rx_data_m;
+        sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h8000;
+        force pcs_rx_data_m = sys_mbe_data;
+        @(negedge rx_clk_m[0]);
+        #1;
+        release pcs_rx_data_m;
+        #1;
+        sys_mbe_err = pcs_rx_code_err_m;
+        sys_mbe_err[0] = 2'b01;
+        force pcs_rx_code_err_m = sys_mbe_err;
+        @(negedge rx_clk_m[0]);
+        #1;
+        release pcs_rx_code_err_m;
+        sys_mbe_arm = 1'b0;
+        sys_mbe_done = 1'b1;
+      end else if (pcs_rx_k_m[0][1] && pcs_rx_data_m[0][15:8] == CharK28p5) begin
+        // Lane 1: type and high byte next cycle, then low byte and next K28.5
+        @(posedge rx_clk_m[0]);
+        if (!pcs_rx_k_m[0][0] && pcs_rx_data_m[0][7:0] == TypeDelayReq) begin
+          sys_mbe_seq[15:8] = pcs_rx_data_m[0][15:8];
+          @(negedge rx_clk_m[0]);
+          #1;
+          sys_mbe_seq[7:0] = pcs_rx_data_m[0][7:0];
+          sys_mbe_seq_new = sys_mbe_seq ^ 16'h0080;
+          sys_mbe_data = pcs_rx_data_m;
+          sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h0080;
+          sys_mbe_err = pcs_rx_code_err_m;
+          sys_mbe_err[0] = 2'b10;
+          force pcs_rx_data_m = sys_mbe_data;
+          force pcs_rx_code_err_m = sys_mbe_err;
+          @(negedge rx_clk_m[0]);
+          #1;
+          release pcs_rx_data_m;
+          release pcs_rx_code_err_m;
+          sys_mbe_arm = 1'b0;
+          sys_mbe_done = 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic test_marker_bit_error();
+    int unsigned cs0[NumCounts];
+    int unsigned cs1[NumCounts];
+    int unsigned cm0[NumCounts];
+    int unsigned cm1[NumCounts];
+    longint      start;
+    int unsigned published_new;
+    watchdog_cycles = 3_000_000;
+    xchg_timeout_cycles = 32'd40_000;
+    bring_up(0, 2_000_000_000, 2_000_000_000);
+    wait_phase_valid(0, 400_000);
+    wait_truth(2, 400_000);
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      read_counts(1'b1, 0, cs0);
+      read_counts(1'b0, 0, cm0);
+      sys_mbe_done = 1'b0;
+      sys_mbe_arm = 1'b1;
+      start = u_m.cycles;
+      while (!sys_mbe_done && u_m.cycles - start < 100_000) @(posedge clk_m);
+      if (!sys_mbe_done) begin
+        fail("no DELAY_REQ seen at the master receive");
+        return;
+      end
+      $display("DELAY_REQ %0d received as %0d with the code error on the next K28.5",
+               sys_mbe_seq, sys_mbe_seq_new);
+
+      // The changed number lies 128 exchanges away, so no record of it is due
+      published_new = rec_count_of.exists(int'(sys_mbe_seq_new)) ?
+          rec_count_of[int'(sys_mbe_seq_new)] : 0;
+      wait_cycles(longint'(xchg_timeout_cycles) + 20_000);
+      wait_truth(2, 200_000);
+      read_counts(1'b1, 0, cs1);
+      read_counts(1'b0, 0, cm1);
+      check_count_delta("master code_error", cm0[CountCodeError], cm1[CountCodeError], 1);
+      if (cm1[CountCodeError] - cm0[CountCodeError] > 1) fail("more than one code error counted");
+      if (cm1[CountLinkDown] != cm0[CountLinkDown]) fail("the single error took the link down");
+      if (cs1[CountUnknownSeq] != cs0[CountUnknownSeq]) begin
+        fail("the slave received a DELAY_RESP for a sequence number it never sent");
+      end
+      check_count_delta("slave timeout", cs0[CountTimeout], cs1[CountTimeout], 1);
+      if (seq_published(sys_mbe_seq)) fail("the exchange of the damaged DELAY_REQ was published");
+      if ((rec_count_of.exists(int'(sys_mbe_seq_new)) ? rec_count_of[int'(sys_mbe_seq_new)] : 0) !=
+          published_new) fail("a false exchange was published");
+    end
+  endtask
