@@ -227,7 +227,10 @@ module wtt_exchange
   wtt_time_t                       calc_t2_q;
   wtt_time_t                       calc_t3_q;
   wtt_time_t                       calc_t4_q;
+  // Read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
   logic                            arith_busy;
+  // verilator lint_on UNUSEDSIGNAL
   logic                            arith_done;
   logic                            arith_rtt_bad_range;
   wtt_interval_t                   arith_rtt;
@@ -237,7 +240,9 @@ module wtt_exchange
   logic signed   [     SecWidth:0] arith_offset_sec;
   logic          [SubsecWidth-1:0] arith_offset_subsec;
 
-  assign slave_take = (calc_state_q == CALC_IDLE) && slave_ready && !arith_busy;
+  // CALC_IDLE already implies an idle arithmetic (a_take_idle checks it), so its
+  // busy flag stays out of the dispatch path, which is timing critical.
+  assign slave_take = (calc_state_q == CALC_IDLE) && slave_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

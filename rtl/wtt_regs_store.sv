@@ -420,6 +420,7 @@ module wtt_regs_store
   assign cal_sel_shadow = cal_built ? cal_shadow_q[cal_port] : '0;
   assign cal_sel_active = cal_built ? cal_active_q[cal_port] : '0;
 
+  // Read-only registers of a left-out port ignore writes without error
   always_comb begin
     hit       = 1'b1;
     read_only = 1'b0;
@@ -432,15 +433,15 @@ module wtt_regs_store
         CalCommit:  rdata = '0;
         CalActiveTx: begin
           rdata     = cal_sel_active.tx_fixed;
-          read_only = 1'b1;
+          read_only = cal_built;
         end
         CalActiveRx: begin
           rdata     = cal_sel_active.rx_fixed;
-          read_only = 1'b1;
+          read_only = cal_built;
         end
         CalActiveAlpha: begin
           rdata     = cal_sel_active.alpha;
-          read_only = 1'b1;
+          read_only = cal_built;
         end
         default:    hit = 1'b0;
       endcase
@@ -460,7 +461,7 @@ module wtt_regs_store
         RegPhase: {read_only, rdata} = {1'b1, phase_word};
         RegFreq0: {read_only, rdata} = {1'b1, ddmtd_regs_result[0].freq};
         RegFreq1: begin
-          read_only = 1'b1;
+          read_only = Port1En;
           rdata     = Port1En ? ddmtd_regs_result[1].freq : '0;
         end
         RegFreqKp: rdata = word_from_gain(servo_q.freq_kp);

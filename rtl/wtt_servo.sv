@@ -75,6 +75,7 @@ module wtt_servo
   logic             [ IntegWidth-1:0] out_q;
   logic             [   DacWidth-1:0] dac_word_q;
   logic                               dac_load_q;
+  logic                               manual_owed_q;
   logic                               servo_en_q;
   logic                               step_pending_q;
 
@@ -271,7 +272,8 @@ module wtt_servo
   assign active_state  = (state_q == SERVO_FREQ) || (state_q == SERVO_STEP)
                        || (state_q == SERVO_PHASE);
   assign servo_en_fall = servo_en_q && !regs_servo_en;
-  assign seq_free = regs_servo_en && (seq_q == SEQ_IDLE) && !step_pending_q;
+  // The cycle of a load is part of its operation, so loads are never adjacent.
+  assign seq_free = regs_servo_en && (seq_q == SEQ_IDLE) && !step_pending_q && !dac_load_q;
 
   // sequencer decisions, one per cycle
   logic go_link_hold;
@@ -279,8 +281,10 @@ module wtt_servo
   logic go_hold_exit;
   logic go_record;
   logic go_freq;
+  logic hold_link_seen;
 
   assign go_link_hold = seq_free && active_state && (link_lost_q || !link_ok);
+  assign hold_link_seen = seq_free && (state_q == SERVO_HOLDOVER) && (link_lost_q || !link_ok);
   assign go_missed_hold = seq_free && !go_link_hold && (state_q == SERVO_PHASE) && missed_full;
   assign go_hold_exit   = seq_free && (state_q == SERVO_HOLDOVER) && (cause_q == CAUSE_LINK)
                         && !link_lost_q && link_ok && slave_ddmtd.freq_valid;
@@ -340,7 +344,8 @@ module wtt_servo
   );
 
   assign counters_clear = !regs_servo_en || go_link_hold || go_missed_hold || go_hold_exit
-                        || (seq_q == SEQ_HOLD_DECIDE) || record_step || freq_lock_reached
+                        || (seq_q == SEQ_HOLD_DECIDE) || (record_step && state_q == SERVO_PHASE)
+                        || freq_lock_reached
                         || (seq_q == SEQ_STEP_WAIT && tb_servo_step_done)
                         || (seq_q == SEQ_CALC && calc_done && calc_unlock_q)
                         || (freq_unlock_reached && state_q == SERVO_PHASE);
@@ -450,7 +455,8 @@ module wtt_servo
           end else if (go_record && rec_valid) begin
             if ((state_q == SERVO_STEP) || (state_q == SERVO_PHASE)) begin
               seq_q <= SEQ_REC_MAG_LO;
-            end else if (state_q == SERVO_HOLDOVER && cause_q == CAUSE_MISSED) begin
+            end else if ((state_q == SERVO_HOLDOVER) && (cause_q == CAUSE_MISSED)
+                         && !hold_link_seen) begin
               seq_q <= SEQ_HOLD_MAG;
             end
           end else if (go_freq) begin
@@ -521,10 +527,6 @@ module wtt_servo
       if (freq_decide && (state_q == SERVO_STEP || state_q == SERVO_PHASE)) begin
         freq_bad_q <= freq_bad_next;
       end
-      if (record_to_phase) begin
-        freq_ok_q  <= '0;
-        freq_bad_q <= '0;
-      end
       if (record_decide) begin
         large_q    <= record_to_phase ? '0 : large_next;
         phase_ok_q <= phase_ok_next;
@@ -570,7 +572,7 @@ module wtt_servo
         cause_q      <= CAUSE_MISSED;
         freq_lock_q  <= 1'b0;
         phase_lock_q <= 1'b0;
-      end else if (seq_free && state_q == SERVO_HOLDOVER && (link_lost_q || !link_ok)) begin
+      end else if (hold_link_seen) begin
         cause_q <= CAUSE_LINK;
       end
 
@@ -633,19 +635,24 @@ module wtt_servo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      integ_q    <= IntegNominal;
-      out_q      <= IntegNominal;
-      dac_word_q <= DacNominal;
-      dac_load_q <= 1'b0;
-      servo_en_q <= 1'b0;
+      integ_q       <= IntegNominal;
+      out_q         <= IntegNominal;
+      dac_word_q    <= DacNominal;
+      dac_load_q    <= 1'b0;
+      manual_owed_q <= 1'b0;
+      servo_en_q    <= 1'b0;
     end else begin
-      servo_en_q <= regs_servo_en;
-      dac_load_q <= 1'b0;
-      if (!regs_servo_en) begin
+      servo_en_q    <= regs_servo_en;
+      dac_load_q    <= 1'b0;
+      manual_owed_q <= 1'b0;
+      if (!regs_servo_en && dac_load_q) begin
+        // A manual load right after a load waits one cycle, word included.
+        manual_owed_q <= manual_owed_q || regs_servo_dac_manual_load || servo_en_fall;
+      end else if (!regs_servo_en) begin
         integ_q    <= {regs_servo_dac_manual, {IntegFracWidth{1'b0}}};
         out_q      <= {regs_servo_dac_manual, {IntegFracWidth{1'b0}}};
         dac_word_q <= regs_servo_dac_manual;
-        dac_load_q <= regs_servo_dac_manual_load || servo_en_fall;
+        dac_load_q <= regs_servo_dac_manual_load || servo_en_fall || manual_owed_q;
       end else if (enter_hold) begin
         out_q      <= integ_q;
         dac_word_q <= integ_q[IntegWidth-1:IntegFracWidth];

@@ -45,6 +45,7 @@ module wtt_servo_input
   logic       link_ok;
   logic       link_ok_q;
   logic       link_lost_q;
+  logic       link_lost_now;
   wtt_ddmtd_t slave_ddmtd;
   logic       slave_update;
 
@@ -59,11 +60,16 @@ module wtt_servo_input
     end
   end
 
-  assign link_ok      = slave_present && framer_servo_link_up[slave_port];
-  assign slave_ddmtd  = ddmtd_servo_result[slave_port];
+  assign link_ok = slave_present && framer_servo_link_up[slave_port];
+  assign slave_ddmtd = ddmtd_servo_result[slave_port];
   assign slave_update = slave_present && ddmtd_servo_update[slave_port] && slave_ddmtd.freq_valid;
 
-  // link loss and role change stay noted until the sequencer looks
+  assign link_lost_now = (link_ok_q && !link_ok)
+                       || (slave_present_q && (slave_port_q != slave_port));
+
+  // Link loss and role change stay noted until the sequencer looks. A change
+  // in the cycle of a look is seen by that look and is not kept, so it cannot
+  // act a second time after a HOLDOVER exit decided in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slave_present_q <= 1'b0;
@@ -74,10 +80,10 @@ module wtt_servo_input
       slave_present_q <= slave_present;
       slave_port_q    <= slave_port;
       link_ok_q       <= link_ok;
-      if ((link_ok_q && !link_ok) || (slave_present_q && slave_port_q != slave_port)) begin
-        link_lost_q <= 1'b1;
-      end else if (link_lost_take) begin
+      if (link_lost_take) begin
         link_lost_q <= 1'b0;
+      end else if (link_lost_now) begin
+        link_lost_q <= 1'b1;
       end
     end
   end
@@ -147,7 +153,7 @@ module wtt_servo_input
   // ===========================================================================
 
   assign input_servo_link_ok            = link_ok;
-  assign input_servo_link_lost          = link_lost_q;
+  assign input_servo_link_lost          = link_lost_q || link_lost_now;
   assign input_servo_slave              = slave_ddmtd;
   assign input_servo_slave_update       = slave_update;
   assign input_servo_rec_pending        = rec_pending_q;

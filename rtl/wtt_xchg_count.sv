@@ -27,6 +27,7 @@ module wtt_xchg_count
   localparam logic [TotalWidth-1:0] PendingMax = TotalWidth'({PendingWidth{1'b1}});
 
   logic [NumCounts-1:0][CountNumWidth-1:0] events;
+  logic [NumCounts-1:0][CountNumWidth-1:0] events_q;
   logic [NumCounts-1:0][ PendingWidth-1:0] pending_q;
   logic [NumCounts-1:0]                    pulse_q;
 
@@ -41,12 +42,21 @@ module wtt_xchg_count
     xchg_count_exchange_ok
   };
 
+  // Events are registered first, because they come from deep table logic.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events;
+    end
+  end
+
   // Events beyond one per cycle wait here and leave one per cycle.
   for (genvar i = 0; i < NumCounts; i++) begin : g_count
     logic [TotalWidth-1:0] total;
     logic [TotalWidth-1:0] remaining;
 
-    assign total     = TotalWidth'(pending_q[i]) + TotalWidth'(events[i]);
+    assign total     = TotalWidth'(pending_q[i]) + TotalWidth'(events_q[i]);
     assign remaining = (total == '0) ? '0 : total - 1'b1;
 
     always_ff @(posedge clk or negedge rst_n) begin

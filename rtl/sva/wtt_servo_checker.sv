@@ -62,8 +62,10 @@ module wtt_servo_checker
     state_q == SERVO_HOLDOVER |-> dac_word == integ_q[IntegWidth-1:IntegFracWidth]
                                   && out_q == integ_q);
 
+  // a manual load waits out a load in progress
   a_word_manual :
-  assert property (@(posedge clk) disable iff (!rst_n) !regs_servo_en |=> dac_word == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !regs_servo_en && !dac_load |=> dac_word == $past(
       regs_servo_dac_manual
   ));
 
