@@ -17,6 +17,11 @@ module wtt_ddmtd_channel_checker #(
     input logic [TagWidth-1:0] channel_all_edge_period
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   // the tagger fires only from the window state
   a_finish_from_window :
   assert property (@(posedge dmtd_clk) disable iff (!dmtd_rst_n) finish_q |-> $past(
@@ -40,6 +45,8 @@ module wtt_ddmtd_channel_checker #(
   assert property (@(posedge dmtd_clk) disable iff (!dmtd_rst_n) channel_all_edge_valid |-> $past(
       since_edge_q
   ) >= TagWidth'(1 << (Log2N - 3)));
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

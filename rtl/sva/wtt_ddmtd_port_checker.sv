@@ -15,6 +15,11 @@ module wtt_ddmtd_port_checker (
     input logic       port_result_freq_update
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   a_count_in_window :
   assert property (@(posedge dmtd_clk) disable iff (!dmtd_rst_n)
     run_q |-> count_q < (8'd1 << avg_log2_q));
@@ -32,6 +37,8 @@ module wtt_ddmtd_port_checker (
   a_phase_message_clears :
   assert property (@(posedge dmtd_clk) disable iff (!dmtd_rst_n)
     port_result_valid && !port_result_freq_update |-> !port_result_phase_valid);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -13,6 +13,11 @@ module wtt_ddmtd_result_checker (
     input logic ddmtd_servo_update
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   a_phase_needs_freq :
   assert property (@(posedge clk) disable iff (!rst_n) result_phase_valid |-> result_freq_valid);
 
@@ -29,6 +34,8 @@ module wtt_ddmtd_result_checker (
   // windows are far apart, so a divide never starts while one runs
   a_divider_free :
   assert property (@(posedge clk) disable iff (!rst_n) take_2_q |-> !div_busy);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -15,6 +15,11 @@ module wtt_div_serial_checker #(
     input logic [DWidth-1:0] remainder
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   localparam int unsigned Segments = (DWidth + 32) / 32;
   localparam int unsigned Latency = NWidth * Segments + 1;
 
@@ -49,6 +54,8 @@ module wtt_div_serial_checker #(
   ) && $stable(
       remainder
   ));
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

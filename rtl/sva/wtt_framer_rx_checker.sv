@@ -21,19 +21,13 @@ module wtt_framer_rx_checker
     input logic                 link_up_q
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   localparam int BitLsbValue = 6_144;  // one bit, 2^-16 ns
 
-  // Assertions are disabled through a flop of the reset, so the reset net
-  // itself is used only as an asynchronous reset.
-  logic chk_live_q;
-
-  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
-    if (!rx_rst_n) begin
-      chk_live_q <= 1'b0;
-    end else begin
-      chk_live_q <= 1'b1;
-    end
-  end
 
   // ===========================================================================
   // Comma at the input register
@@ -55,14 +49,14 @@ module wtt_framer_rx_checker
   // ===========================================================================
 
   a_event_when_idle :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q) $changed(
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) $changed(
       framer_merger_event_toggle
   ) |-> $past(
       framer_merger_event_toggle == cross_rx_event_ack
   ));
 
   a_event_held :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q) !$changed(
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) !$changed(
       framer_merger_event_toggle
   ) |-> $stable(
       framer_merger_event
@@ -70,21 +64,21 @@ module wtt_framer_rx_checker
 
   // toggle leaves exactly RxEventLatency edges after E
   a_event_latency_lane0 :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q) $changed(
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) $changed(
       framer_merger_event_toggle
   ) && !framer_merger_event.lane |-> $past(
       chk_comma_s0_q[0], RxEventLatency
   ));
 
   a_event_latency_lane1 :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q) $changed(
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) $changed(
       framer_merger_event_toggle
   ) && framer_merger_event.lane |-> $past(
       chk_comma_s0_q[1], RxEventLatency
   ));
 
   a_event_corr :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q) $changed(
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) $changed(
       framer_merger_event_toggle
   ) |-> (32'(signed'(framer_merger_event.corr)) == (framer_merger_event.lane ? 32'(CharLsb) : 32'd0)
          - 32'(framer_merger_event.bitslip) * BitLsbValue));
@@ -94,19 +88,19 @@ module wtt_framer_rx_checker
   // ===========================================================================
 
   a_msg_held :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q)
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
     rx_cross_msg_valid && !cross_rx_msg_ready |=> rx_cross_msg_valid && $stable(
       rx_cross_msg
   ));
 
   a_user_idle_when_down :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q)
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
     !user_rx_link_up |-> (user_rx_data == '0) && (user_rx_k == '0));
 
   a_link_up_follows :
-  assert property (@(posedge rx_clk) disable iff (!chk_live_q) user_rx_link_up |-> $past(
-      link_up_q
-  ));
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) user_rx_link_up |-> $past(link_up_q));
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -22,17 +22,10 @@ module wtt_framer_tx_checker
     input logic               marker_out_s1
 );
 
-  // Assertions are disabled through a flop of the reset, so the reset net
-  // itself is used only as an asynchronous reset.
-  logic chk_live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_live_q <= 1'b0;
-    end else begin
-      chk_live_q <= 1'b1;
-    end
-  end
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
 
   localparam int unsigned PassLatency = 3;
 
@@ -72,20 +65,20 @@ module wtt_framer_tx_checker
 
   // output differs from the user stream only on an IDLE word
   a_only_idle_replaced :
-  assert property (@(posedge clk) disable iff (!chk_live_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
     chk_fill_q[PassLatency] &&
     ((pcs_tx_data != chk_data_q[PassLatency-1]) || (pcs_tx_k != chk_k_q[PassLatency-1]))
     |-> chk_idle_first || (chk_idle_second && chk_prev_idle_first_q));
 
   // a core word starts with K28.5 in lane 0 and a core type
   a_core_word_form :
-  assert property (@(posedge clk) disable iff (!chk_live_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot |=> (pcs_tx_k == 2'b01) && (pcs_tx_data[7:0] == CharK28p5) &&
              (pcs_tx_data[15:12] == CoreTypeHigh) ##1 (pcs_tx_k == 2'b00));
 
   // no marker between the words of a message
   a_message_words_whole :
-  assert property (@(posedge clk) disable iff (!chk_live_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot && req_is_msg && (word_index_q != 4'd8) |=> req_busy_q && req_is_msg);
 
   // ===========================================================================
@@ -93,11 +86,11 @@ module wtt_framer_tx_checker
   // ===========================================================================
 
   a_ready_only_idle :
-  assert property (@(posedge clk) disable iff (!chk_live_q) framer_xchg_req_ready |-> !req_busy_q);
+  assert property (@(posedge clk) disable iff (!rst_n) framer_xchg_req_ready |-> !req_busy_q);
 
   // a waiting request is held, or withdrawn when the port stops
   a_req_held :
-  assert property (@(posedge clk) disable iff (!chk_live_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
     xchg_framer_req_valid && !framer_xchg_req_ready |=>
       !xchg_framer_req_valid || $stable(
       xchg_framer_req
@@ -105,18 +98,20 @@ module wtt_framer_tx_checker
 
   // exactly one stamp per sent marker, two edges after it leaves
   a_stamp_after_marker :
-  assert property (@(posedge clk) disable iff (!chk_live_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
     marker_out_s1 |-> ##2 framer_xchg_stamp_valid);
 
   a_stamp_only_for_marker :
-  assert property (@(posedge clk) disable iff (!chk_live_q) framer_xchg_stamp_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) framer_xchg_stamp_valid |-> $past(
       marker_out_s1, 2
   ));
 
   a_marker_out_is_marker :
-  assert property (@(posedge clk) disable iff (!chk_live_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
     marker_out_s1 |-> (pcs_tx_k == 2'b01) && (pcs_tx_data[7:0] == CharK28p5) &&
                       ((pcs_tx_data[15:8] == TypeSync) || (pcs_tx_data[15:8] == TypeDelayReq)));
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -25,6 +25,11 @@ module wtt_handshake_checker #(
     input logic [Width-1:0] dst_data
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   // ===========================================================================
   // Item counts per side
   // ===========================================================================
@@ -52,16 +57,6 @@ module wtt_handshake_checker #(
   // Source side
   // ===========================================================================
 
-  // Each side is also checked only under its own input reset, because a link
-  // reset that starts low from power-up is applied only at the first edge.
-  logic chk_src_off;
-  logic chk_dst_off;
-  logic chk_any_off;
-
-  assign chk_src_off = !src_rst_n || !src_link_rst_n;
-  assign chk_dst_off = !dst_rst_n || !dst_link_rst_n;
-  assign chk_any_off = chk_src_off || chk_dst_off;
-
   // data held while the item is in flight
   a_src_data_stable :
   assert property (@(posedge src_clk) disable iff (!src_rst_n)
@@ -75,8 +70,11 @@ module wtt_handshake_checker #(
   a_src_not_ready_link_reset :
   assert property (@(posedge src_clk) disable iff (!src_rst_n) !src_link_rst_n |-> !src_ready);
 
+  // Checks of link-domain state also stop on each side's own input reset,
+  // because a link reset that starts low from power-up applies only at an edge.
   a_src_request_on_accept :
-  assert property (@(posedge src_clk) disable iff (chk_src_off) src_req_q != $past(
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_link_rst_n)
+    src_req_q != $past(
       src_req_q
   ) |-> $past(
       src_accept
@@ -95,30 +93,43 @@ module wtt_handshake_checker #(
   // ===========================================================================
 
   a_dst_valid_pulse :
-  assert property (@(posedge dst_clk) disable iff (chk_dst_off) dst_valid |=> !dst_valid);
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_link_rst_n)
+    dst_valid |=> !dst_valid);
 
   // no delivery without a pending request, and never of a changing word
   a_dst_take_has_request :
-  assert property (@(posedge dst_clk) disable iff (chk_any_off) dst_take |-> src_pending_q);
+  assert property (@(posedge dst_clk)
+    disable iff (!src_rst_n || !src_link_rst_n || !dst_rst_n || !dst_link_rst_n)
+    dst_take |-> src_pending_q);
 
   a_dst_data_whole :
-  assert property (@(posedge dst_clk) disable iff (chk_any_off)
+  assert property (@(posedge dst_clk)
+    disable iff (!src_rst_n || !src_link_rst_n || !dst_rst_n || !dst_link_rst_n)
     dst_take |=> dst_valid && dst_data == $past(
       src_data_q
   ));
 
   a_dst_valid_after_take :
-  assert property (@(posedge dst_clk) disable iff (chk_dst_off) dst_valid |-> $past(dst_take));
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_link_rst_n)
+    dst_valid |-> $past(
+      dst_take
+  ));
 
   a_dst_never_twice :
-  assert property (@(posedge dst_clk) disable iff (chk_any_off)
+  assert property (@(posedge dst_clk)
+    disable iff (!src_rst_n || !src_link_rst_n || !dst_rst_n || !dst_link_rst_n)
     dst_take |-> chk_delivered_q < chk_accepted_q);
 
   a_dst_data_held :
-  assert property (@(posedge dst_clk) disable iff (chk_dst_off) !dst_valid |-> $stable(dst_data));
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_link_rst_n)
+    !dst_valid |-> $stable(
+      dst_data
+  ));
 
   a_dst_idle_in_reset :
   assert property (@(posedge dst_clk) !dst_rst_n |=> !dst_valid);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

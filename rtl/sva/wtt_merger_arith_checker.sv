@@ -16,6 +16,11 @@ module wtt_merger_arith_checker
     input logic signed [NsSumWidth-1:0] ns_sum_q
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   localparam logic signed [NsSumWidth-1:0] NsSumLimit = NsSumWidth'(NsPerSec);
 
   // The capture latency outweighs every fine phase and correction, so the
@@ -26,6 +31,8 @@ module wtt_merger_arith_checker
   a_ns_sum_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     ns_sum_valid |-> ns_sum_q < NsSumLimit && ns_sum_q > -NsSumLimit);
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -22,6 +22,11 @@ module wtt_merger_checker
     input logic                     stamp_coarse
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   // ===========================================================================
   // Acknowledge
   // ===========================================================================
@@ -81,6 +86,8 @@ module wtt_merger_checker
     merger_xchg_stamp_valid |-> stamp_coarse == !$past(
       fine_ok, 7
   ));
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

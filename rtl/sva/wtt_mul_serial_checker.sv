@@ -14,6 +14,11 @@ module wtt_mul_serial_checker #(
     input logic [AWidth+BWidth-1:0] product
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   localparam int unsigned ADigits = (AWidth + 15) / 16;
   localparam int unsigned BDigits = (BWidth + 15) / 16;
   localparam int unsigned Latency = ADigits * BDigits + ADigits + BDigits + 1;
@@ -45,6 +50,8 @@ module wtt_mul_serial_checker #(
 
   a_product_held :
   assert property (@(posedge clk) disable iff (!rst_n) !busy && !start |=> $stable(product));
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

@@ -20,6 +20,11 @@ module wtt_pps_event_checker
     input logic [  NumEvents-1:0] pps_regs_event_valid
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   localparam logic [8:0] MaxCode = 9'd480;
 
   // ===========================================================================
@@ -68,6 +73,8 @@ module wtt_pps_event_checker
     a_events_absent :
     assert property (@(posedge clk) pps_regs_event_valid == '0);
   end
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

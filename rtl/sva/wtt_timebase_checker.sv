@@ -16,6 +16,11 @@ module wtt_timebase_checker
     input logic       tb_regs_step_refused
 );
 
+  // Assertions stop on the reset level, so they also stay off before the first
+  // edge of a reset that starts low. Verilator counts that read as a synchronous
+  // use of the reset net, although no flop is involved.
+  // verilator lint_off SYNCASYNCNET
+
   localparam longint MaxSlew = 64'd32768;
 
   // ===========================================================================
@@ -90,6 +95,8 @@ module wtt_timebase_checker
   a_regs_done_or_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(tb_regs_step_done && tb_regs_step_refused));
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 
