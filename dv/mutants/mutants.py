@@ -15,6 +15,7 @@ import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -129,42 +130,46 @@ def apply(row, dest):
     return True
 
 
+def run_one(row):
+    dest = REPO / "build" / "mutants" / row["id"]
+    shutil.rmtree(dest, ignore_errors=True)
+    files = subprocess.run(["git", "ls-files"], cwd=REPO, capture_output=True, text=True,
+                           check=True).stdout.split()
+    for name in files:
+        target = dest / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(REPO / name, target)
+    if not apply(row, dest):
+        return "line gone"
+    # Copies differ in one line, so a shared compiler cache keeps rebuilds short
+    env = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(REPO / "build" / "ccache"),
+               CCACHE_BASEDIR=str(REPO / "build" / "mutants"), CCACHE_NOHASHDIR="1",
+               DV_JOBS="2", UNIT_JOBS="2")
+    if row["test"].startswith("unit-"):
+        result = subprocess.run(["make", "-s", row["test"]], cwd=dest, capture_output=True,
+                                text=True, env=env)
+        built = re.search(r"^(PASS|FAIL)", result.stdout, re.M) is not None
+        return "no build" if not built else "killed" if result.returncode else "SURVIVED"
+    build = subprocess.run(["make", "-s", "dv-build"], cwd=dest, capture_output=True,
+                           text=True, env=env)
+    if build.returncode != 0:
+        return "no build"
+    result = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", "SEED=1"],
+                            cwd=dest, capture_output=True, text=True, env=env)
+    return "killed" if result.returncode else "SURVIVED"
+
+
 def run(args):
     rows = load()
     if args.only:
         rows = [r for r in rows if r["id"] in args.only.split(",")]
+    if not rows:
+        sys.exit("no mutant selected")
     results = []
-    for row in rows:
-        dest = REPO / "build" / "mutants" / row["id"]
-        shutil.rmtree(dest, ignore_errors=True)
-        files = subprocess.run(["git", "ls-files"], cwd=REPO, capture_output=True, text=True,
-                               check=True).stdout.split()
-        for name in files:
-            target = dest / name
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(REPO / name, target)
-        if not apply(row, dest):
-            results.append((row["id"], "line gone"))
-            continue
-        # Copies differ in one line, so a shared compiler cache keeps rebuilds short
-        env = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(REPO / "build" / "ccache"),
-                   CCACHE_BASEDIR=str(REPO / "build" / "mutants"), CCACHE_NOHASHDIR="1")
-        if row["test"].startswith("unit-"):
-            run = subprocess.run(["make", "-s", row["test"]], cwd=dest, capture_output=True,
-                                 text=True, env=env)
-            built = re.search(r"^(PASS|FAIL)", run.stdout, re.M) is not None
-            outcome = "no build" if not built else "killed" if run.returncode else "SURVIVED"
-        else:
-            build = subprocess.run(["make", "-s", "dv-build"], cwd=dest, capture_output=True,
-                                   text=True, env=env)
-            if build.returncode != 0:
-                outcome = "no build"
-            else:
-                run = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", "SEED=1"],
-                                     cwd=dest, capture_output=True, text=True, env=env)
-                outcome = "killed" if run.returncode else "SURVIVED"
-        results.append((row["id"], outcome))
-        print(f"{row['id']} {row['file']} {row['test']} {outcome}", flush=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in zip(rows, pool.map(run_one, rows)):
+            results.append((row["id"], outcome))
+            print(f"{row['id']} {row['file']} {row['test']} {outcome}", flush=True)
     survived = [r for r in results if r[1] == "SURVIVED"]
     broken = [r for r in results if r[1] in ("no build", "line gone")]
     print(f"mutants: {sum(r[1] == 'killed' for r in results)} killed, {len(survived)} survived, "
@@ -181,6 +186,7 @@ def main():
     d.add_argument("--seed", default="wasatch")
     r = sub.add_parser("run")
     r.add_argument("--only", default="")
+    r.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
