@@ -20,6 +20,8 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = REPO / "dv" / "mutants" / "waivers.tsv"
+MAX_WAIVERS = 2
 NOTE = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the\n"
         "# repository by mutants.py, never to the product. Rows are only added.\n")
 HEADER = "id\tfile\tline\tkind\ttest\told\tnew\n"
@@ -170,11 +172,25 @@ def run(args):
         for row, outcome in zip(rows, pool.map(run_one, rows)):
             results.append((row["id"], outcome))
             print(f"{row['id']} {row['file']} {row['test']} {outcome}", flush=True)
-    survived = [r for r in results if r[1] == "SURVIVED"]
+    waived = waivers()
+    if len(waived) > MAX_WAIVERS:
+        sys.exit(f"more than {MAX_WAIVERS} waivers")
+    survived = [r for r in results if r[1] == "SURVIVED" and r[0] not in waived]
+    excused = [r for r in results if r[1] == "SURVIVED" and r[0] in waived]
     broken = [r for r in results if r[1] in ("no build", "line gone")]
+    for name, _ in excused:
+        print(f"{name} waived: {waived[name]}")
     print(f"mutants: {sum(r[1] == 'killed' for r in results)} killed, {len(survived)} survived, "
-          f"{len(broken)} not run")
+          f"{len(excused)} waived, {len(broken)} not run")
     return 1 if survived or broken else 0
+
+
+def waivers():
+    if not WAIVERS.exists():
+        return {}
+    rows = [line.split("\t", 1) for line in WAIVERS.read_text().splitlines()
+            if line and not line.startswith("#")]
+    return {name: reason for name, reason in rows}
 
 
 def main():

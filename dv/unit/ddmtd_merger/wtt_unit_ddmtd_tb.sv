@@ -374,6 +374,30 @@ module wtt_unit_ddmtd_tb
     end
   end
 
+  // A freq_ok window keeps freq_valid set while its divide runs; only a bad
+  // window, a dead channel or a reset clears it. Port 1 and a drifting port 0
+  // are never disturbed, so once valid they stay valid.
+  bit freq_held[2];
+  int freq_held_count[2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_freq_held
+    always @(posedge clk) begin
+      if (!clk_rst_n_sync) begin
+        freq_held[p] <= 1'b0;
+        freq_held_count[p] <= 0;
+      end else begin
+        if (freq_held[p]) begin
+          if (ddmtd_update[p]) freq_held_count[p] <= freq_held_count[p] + 1;
+          if (!ddmtd_result[p].freq_valid) begin
+            error($sformatf("port %0d freq_valid fell on an undisturbed channel", p));
+            freq_held[p] <= 1'b0;
+          end
+        end
+        if (ddmtd_update[p] && (p == 1 || ppm_rx0 != 0.0)) freq_held[p] <= 1'b1;
+      end
+    end
+  end
+
   // Results since the last phase move, counted after the checks of their cycle
   always @(negedge clk) begin
     if (clk_rst_n_sync && ddmtd_update[0]) begin
@@ -702,6 +726,9 @@ module wtt_unit_ddmtd_tb
     if (pending.size() != 0) error($sformatf("%0d events without stamp", pending.size()));
 
     // Summary and statistical bounds
+    $display("ddmtd: freq_valid held across %0d / %0d results (port 0 / 1)", freq_held_count[0],
+             freq_held_count[1]);
+    if (freq_held_count[1] == 0) error("freq_valid hold never checked on port 1");
     for (int p = 0; p < 2; p++) begin
       if (n_freq[p] == 0) begin
         error($sformatf("port %0d: no frequency result", p));

@@ -533,6 +533,73 @@ module wtt_unit_servo_tb
   endtask
 
   // ===========================================================================
+  // Threshold edges, expected states from the servo rules (strict compares)
+  // ===========================================================================
+
+  task automatic expect_state(string where, wtt_servo_state_e want, bit want_lock);
+    if (status.state != want || status.freq_lock != want_lock) begin
+      error($sformatf(
+            "%s: state %s lock %0b, rule says %s lock %0b",
+            where,
+            status.state.name(),
+            status.freq_lock,
+            want.name(),
+            want_lock
+            ));
+    end
+  endtask
+
+  // Link loss, y latched in HOLDOVER, relink: STEP with FREQ_LOCK iff |y| < freq_thresh
+  task automatic hold_exit_at(longint y);
+    longint mag;
+    mag = y < 0 ? -y : y;
+    set_link(0, 1'b0);
+    expect_state("hold entry", SERVO_HOLDOVER, 1'b0);
+    ev_freq(0, y);
+    set_link(0, 1'b1);
+    if (mag < longint'(cfg.freq_thresh))
+      expect_state($sformatf("hold exit y %0d", y), SERVO_STEP, 1'b1);
+    else expect_state($sformatf("hold exit y %0d", y), SERVO_FREQ, 1'b0);
+  endtask
+
+  task automatic threshold_edges();
+    longint thresh;
+    longint unlock;
+    int     lock_run;
+    int     unlock_run;
+    thresh = longint'(cfg.freq_thresh);
+    unlock = longint'(cfg.freq_unlock_thresh);
+    lock_run = int'(wtt_ref_servo::run_of(cfg.freq_lock_run));
+    unlock_run = int'(wtt_ref_servo::run_of(cfg.unlock_run));
+    // HOLDOVER exit: magnitude of negative and positive errors around freq_thresh
+    hold_exit_at(-thresh - 1);
+    hold_exit_at(-thresh);
+    hold_exit_at(-thresh + 1);
+    hold_exit_at(-1);
+    hold_exit_at(-thresh + 1);
+    hold_exit_at(thresh);
+    hold_exit_at(thresh - 1);
+    hold_exit_at(-thresh);
+    // Lock run: |y| = freq_thresh never counts, freq_thresh - 1 does
+    repeat (lock_run + 1) ev_freq(0, -thresh);
+    expect_state("lock run at -freq_thresh", SERVO_FREQ, 1'b0);
+    repeat (lock_run + 1) ev_freq(0, thresh);
+    expect_state("lock run at +freq_thresh", SERVO_FREQ, 1'b0);
+    repeat (lock_run) ev_freq(0, -thresh + 1);
+    expect_state("lock run at -(freq_thresh - 1)", SERVO_STEP, 1'b1);
+    // Unlock run in STEP: |y| = freq_unlock_thresh never counts, one more does
+    repeat (unlock_run + 1) ev_freq(0, -unlock);
+    expect_state("unlock run at -freq_unlock_thresh", SERVO_STEP, 1'b1);
+    repeat (unlock_run + 1) ev_freq(0, unlock);
+    expect_state("unlock run at +freq_unlock_thresh", SERVO_STEP, 1'b1);
+    repeat (unlock_run) ev_freq(0, -unlock - 1);
+    expect_state("unlock run at -(freq_unlock_thresh + 1)", SERVO_FREQ, 1'b0);
+    // Back to lock for the sequence that follows
+    repeat (lock_run) ev_freq(0, thresh - 1);
+    expect_state("lock run at freq_thresh - 1", SERVO_STEP, 1'b1);
+  endtask
+
+  // ===========================================================================
   // Directed sequence: each rule of the servo in turn
   // ===========================================================================
 
@@ -623,6 +690,9 @@ module wtt_unit_servo_tb
       natural_freq();
       guard++;
     end
+
+    // HOLDOVER exit and lock runs at the frequency thresholds
+    threshold_edges();
 
     // Slave role moves to port 1
     repeat (3) natural_record();
