@@ -22,7 +22,7 @@ RTL_FILES := $(shell cat $(RTL_F))
 vparams = $(addprefix -G,$(PARAMS_$(1)))
 sparams = $(addprefix -G ,$(PARAMS_$(1)))
 
-.PHONY: all lint elab test unit formal mutants model synth pnr clean
+.PHONY: all lint elab test unit formal coverage mutants model synth pnr clean
 
 all: lint elab test
 
@@ -58,6 +58,7 @@ elab-%:
 include dv/dv.mk
 include dv/unit/unit.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 # The suite runs the unit benches first; a single TEST runs alone
 ifeq ($(TEST),)
