@@ -107,9 +107,14 @@ rumur and the OpenROAD flow for ASAP7.
 |-------------------------------------|------------------------------------------------------------------------------------|
 | `make lint`                         | Verilator `-Wall` and slang on every shipped build                                 |
 | `make elab`                         | Yosys elaboration, checked for latches, loops and undriven or multiply driven nets |
-| `make test`                         | The test suite of `dv/tests.list`, with a pass and fail count                      |
+| `make test`                         | Unit benches, then the suite of `dv/tests.list`, with a pass and fail count        |
 | `make test TEST=phase_sweep SEED=4` | One test with one seed                                                             |
 | `make test LOG2N=14`                | The suite at the full DDMTD ratio (CI uses 10)                                     |
+| `make unit`                         | Unit benches of the arithmetic, the DDMTD with the merger, and the servo           |
+| `make formal`                       | SymbiYosys proofs of the handshake, event FIFO, exchange table and time base       |
+| `make coverage`                     | Line and branch coverage of the RTL over the suite and unit benches (outside CI)   |
+| `make mutants`                      | Runs the mutant table, or the rows named by `MUTANTS=M01,M02`                      |
+| `make speed`                        | Simulation speed of the two-node bench                                             |
 | `make model`                        | Murphi model checks of the exchange protocol (outside CI)                          |
 | `make synth`                        | Synthesis and timing of the full design on ASAP7                                   |
 
@@ -135,12 +140,55 @@ second port, and the message CRC.
 
 ## Measured results
 
-The following table lists what has been measured and with which make
-target.
+The following table lists the figures measured so far, each with the make
+target that measured it. Simulation figures were taken at the short DDMTD
+ratio (1024/1025) unless stated, with two nodes across a modeled 10 km link
+and 5 ps RMS jitter on every clock edge. Lock and steady-state figures come
+from single seeds, measured while other builds were loading the machine.
 
 | Quantity | Target | Measured | make target |
 |----------|--------|----------|-------------|
-
-No figures are measured yet.
+| Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.156 / 0.138 ms | `make test TEST=lock_10km SEED=1` |
+| Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
+| Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 66 / 23 exchanges | `make test TEST=lock_10km SEED=1` |
+| Steady-state offset, 200 exchanges (mean, RMS) | within 50 ps, at most 15 ps | 0.04 ps, 5.36 ps | `make test TEST=steady_state SEED=1` with plusarg `+SS_EXCHANGES=200` |
+| Steady-state offset, 2,000 exchanges | within 50 ps, at most 15 ps | run by CI, not yet read back | `make test TEST=steady_state SEED=44` |
+| Delay and offset against the reference model | one LSB | exact on every exchange | `make unit-arith`, `make test TEST=exchange_e2e` |
+| Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
+| Arrival error over a phase sweep across the wrap | | 5.3 ps worst | `make test TEST=phase_sweep SEED=4` |
+| Bench speed, two nodes | | about 12,000 local-clock cycles/s | `make speed` |
+| Line / branch coverage of the RTL | 90 % / 90 % | 95.8 % / 93.9 % | `make coverage` |
+| Formal proofs (handshake, event FIFO, exchange table, time base) | | 4 of 4 unbounded | `make formal` |
+| Mutants with unit-bench tests | | 10 of 10 killed | `make mutants MUTANTS=M08,M12,M13,M14,M19,M20,M23,M24,M28,M30` |
+| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +212, +1149, +1099, +3739 ps | `make synth` |
+| Cells after synthesis, default build | | 140,639 | `make synth` |
+| Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | `make model` |
 
 ## Known issues
+
+- The 2,000-exchange steady-state measurement runs in CI beside the suite and
+  takes most of the CI time. It was not completed during development, so its
+  figure is not yet in the table above.
+- Coverage (`make coverage`) is not part of the per-landing CI because it
+  doubles the simulation time. Its figures above come from one run of the
+  suite and the unit benches.
+- Of the 30 mutants in `dv/mutants/mutants.tsv`, the 20 whose catching test
+  is a top-level test have not been run, because each needs its own two-node
+  build. CI runs the 10 caught by the unit benches.
+- `make pnr` and the gate-level test of the synthesized netlist have not been
+  run. The default build synthesizes to about 141,000 cells, well above the
+  40,000 cells up to which the flow is run whole, so layout has to be done
+  unit by unit or at reduced sizes.
+- The top-level suite starts every flop at zero. Only `random_init` starts
+  from a random state.
+- `build_options` runs on the default build only. The testbench does not yet
+  build the left-out variants, which are covered by lint and elaboration.
+- The order in which a SYNC's receive stamp reaches the exchange engine after
+  its FOLLOW_UP cannot be produced from the ports, because the stamp always
+  arrives first. It is covered by the protocol models only.
+- Two bit errors in one marker character can pass the next-word check and
+  produce a record that mixes two exchanges (Interface Specification, section
+  11.5). The round-trip bound or the step threshold keeps it from steering.
+- An APB access that starts within about six pclk cycles after the clk reset
+  ends can still complete with PSLVERR.
+- The message model takes 198 s of its five-minute limit on this machine.
