@@ -90,10 +90,14 @@ zero in the register map. The FEATURES register reports the build.
 | `rtl/sva/`     | Bound assertion checkers                                    |
 | `dv/tb/`       | Two-node testbench and true-time monitor                    |
 | `dv/bfm/`      | APB, link and PCS, VCXO and traffic models                  |
-| `dv/ref/`      | Reference model of the exchange arithmetic                  |
+| `dv/ref/`      | Reference models of the exchange arithmetic and the servo   |
+| `dv/unit/`     | Unit benches of the arithmetic, DDMTD with merger and servo |
+| `dv/loop/`     | NumPy and SciPy model of the servo loop and its log check   |
+| `dv/coverage/` | Coverage flow, exclusions and cover points                  |
 | `dv/tests/`    | Top-level tests                                             |
 | `dv/model/`    | Murphi models of the exchange protocol                      |
 | `dv/mutants/`  | Mutation table and script                                   |
+| `formal/`      | SymbiYosys proofs and their properties                      |
 | `doc/`         | Interface Specification and design review                   |
 | `sw/`          | C register header                                           |
 | `syn/`         | Synthesis and layout configuration and constraints          |
