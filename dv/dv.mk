@@ -34,9 +34,9 @@ DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
   --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) \
   -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT)
 
-# Flops start at zero; random_init and lines of tests.list that say so start
-# every flop at a random value (+verilator+rand+reset+2)
-DV_RUN_ARGS ?= +verilator+rand+reset+0 +CSV_DIR=$(DV_LOG_DIR)
+# Every flop starts at a random value drawn from the run's seed;
+# +verilator+rand+reset+0 starts them at zero
+DV_RUN_ARGS ?= +verilator+rand+reset+2 +CSV_DIR=$(DV_LOG_DIR)
 
 .PHONY: dv-build test speed
 

@@ -5,6 +5,7 @@
 module wtt_vcxo_bfm #(
     parameter int unsigned Log2N = 10
 ) (
+    input  logic        rst_n,
     input  logic [19:0] dac_word,
     input  logic        dac_load,
     output logic        clk,
@@ -44,9 +45,9 @@ module wtt_vcxo_bfm #(
     dmtd_clk         = 1'b0;
   end
 
-  // DAC
+  // DAC: loads only while the core's clk-domain reset input is released
   always @(posedge clk) begin
-    if (dac_load) dac_word_latched <= dac_word;
+    if (dac_load && rst_n) dac_word_latched <= dac_word;
   end
 
   function automatic real pull_of(logic [19:0] word);

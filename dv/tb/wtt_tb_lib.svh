@@ -696,14 +696,14 @@
       u_s.u_apb.wr(RegSyncCfg, 32'd14);
       u_s.u_apb.wr(RegXchgTimeout, xchg_timeout_cycles);
       u_s.u_apb.wr(RegRttMax, rtt_max_ns);
-      if (ddmtd_avg_log2 >= 0) u_s.u_apb.wr(RegDdmtdCfg, {16'h0, 8'd128, 8'(ddmtd_avg_log2)});
+      if (ddmtd_avg_log2 >= 0) u_s.u_apb.wr(RegDdmtdCfg, {16'h0, 8'd255, 8'(ddmtd_avg_log2)});
       u_s.u_apb.tt_set_roles(roles[0], roles[1], err);
     end else begin
       u_m.u_apb.tt_set_calib(port, cal.tx_fixed, cal.rx_fixed, cal.alpha);
       u_m.u_apb.wr(RegSyncCfg, 32'd14);
       u_m.u_apb.wr(RegXchgTimeout, xchg_timeout_cycles);
       u_m.u_apb.wr(RegRttMax, rtt_max_ns);
-      if (ddmtd_avg_log2 >= 0) u_m.u_apb.wr(RegDdmtdCfg, {16'h0, 8'd128, 8'(ddmtd_avg_log2)});
+      if (ddmtd_avg_log2 >= 0) u_m.u_apb.wr(RegDdmtdCfg, {16'h0, 8'd255, 8'(ddmtd_avg_log2)});
       u_m.u_apb.tt_set_roles(roles[0], roles[1], err);
     end
     if (err) fail($sformatf("role write on the %s node gave PSLVERR",

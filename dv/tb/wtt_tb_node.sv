@@ -31,25 +31,32 @@ module wtt_tb_node
 
   logic                 dmtd_clk;
   logic                 pclk;
+  // Core reset (asynchronous) also gates the model's DAC load
+  // verilator lint_off SYNCASYNCNET
   logic                 rst_n;
+  // verilator lint_on SYNCASYNCNET
   logic                 dmtd_rst_n;
   logic                 presetn;
   logic [ NumPorts-1:0] rx_rst_n;
   logic [NumEvents-1:0] ev_in;
+  bit                   resets_applied;
 
-  // Resets fall before the first clock edge, so every flop sees the asynchronous assert
+  // Resets fall before the first clock edge, so every flop sees the asynchronous assert;
+  // tests start after this edge
   initial begin
-    pclk       = 1'b0;
-    rst_n      = 1'b1;
-    dmtd_rst_n = 1'b1;
-    presetn    = 1'b1;
-    rx_rst_n   = '1;
-    ev_in      = '0;
+    resets_applied = 1'b0;
+    pclk           = 1'b0;
+    rst_n          = 1'b1;
+    dmtd_rst_n     = 1'b1;
+    presetn        = 1'b1;
+    rx_rst_n       = '1;
+    ev_in          = '0;
     #500;
-    rst_n      = 1'b0;
-    dmtd_rst_n = 1'b0;
-    presetn    = 1'b0;
-    rx_rst_n   = '0;
+    rst_n          = 1'b0;
+    dmtd_rst_n     = 1'b0;
+    presetn        = 1'b0;
+    rx_rst_n       = '0;
+    resets_applied = 1'b1;
   end
 
   always begin
@@ -80,6 +87,7 @@ module wtt_tb_node
   wtt_vcxo_bfm #(
       .Log2N(Log2N)
   ) u_vcxo (
+      .rst_n   (rst_n),
       .dac_word(dac_word),
       .dac_load(dac_load),
       .clk     (clk),

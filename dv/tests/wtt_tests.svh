@@ -869,8 +869,9 @@
       finish_test();
     end
 
-    // Models set their defaults at time 0 first
+    // Models set their defaults at time 0 first; the nodes drive their resets low after that
     #100;
+    wait (u_m.resets_applied && u_s.resets_applied);
     test_started = 1'b1;
   end
 
