@@ -28,7 +28,7 @@ DV_SRCS := \
 
 DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
   $(DV_DIR)/tests/wtt_tests_loop.svh $(DV_DIR)/tests/wtt_tests_periph.svh \
-  $(DV_DIR)/tests/wtt_tests_extra.svh
+  $(DV_DIR)/tests/wtt_tests_extra.svh $(DV_DIR)/tests/wtt_tests_xchg.svh
 
 DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
   --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) \
