@@ -156,6 +156,7 @@ from single seeds, measured while other builds were loading the machine.
 | Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
 | Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 66 / 23 exchanges | `make test TEST=lock_10km SEED=1` |
 | Steady-state offset, 200 exchanges (mean, RMS) | within 50 ps, at most 15 ps | 0.04 ps, 5.36 ps | `make test TEST=steady_state SEED=1` with plusarg `+SS_EXCHANGES=200` |
+| Steady-state offset, first 825 of 2,000 exchanges (run stopped, figures from its CSV log) | within 50 ps, at most 15 ps | 0.05 ps, 6.04 ps | `make test TEST=steady_state SEED=1` |
 | Steady-state offset, 2,000 exchanges | within 50 ps, at most 15 ps | run by CI, not yet read back | `make test TEST=steady_state SEED=44` |
 | Delay and offset against the reference model | one LSB | exact on every exchange | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
