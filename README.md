@@ -197,3 +197,7 @@ from single seeds, measured while other builds were loading the machine.
 - An APB access that starts within about six pclk cycles after the clk reset
   ends can still complete with PSLVERR.
 - The message model takes 198 s of its five-minute limit on this machine.
+- `xchg_marker_seq_double_error` (seed 54) and `xchg_event_crossing_busy`
+  (seed 67) fail and are listed in `dv/known_issues.list` with their
+  symptoms. `xchg_same_cycle_stamp_followup` fails because the ports cannot
+  bring the two inputs into one cycle.
