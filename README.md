@@ -156,8 +156,7 @@ from single seeds, measured while other builds were loading the machine.
 | Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
 | Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 66 / 23 exchanges | `make test TEST=lock_10km SEED=1` |
 | Steady-state offset, 200 exchanges (mean, RMS) | within 50 ps, at most 15 ps | 0.04 ps, 5.36 ps | `make test TEST=steady_state SEED=1` with plusarg `+SS_EXCHANGES=200` |
-| Steady-state offset, first 825 of 2,000 exchanges (run stopped, figures from its CSV log) | within 50 ps, at most 15 ps | 0.05 ps, 6.04 ps | `make test TEST=steady_state SEED=1` |
-| Steady-state offset, 2,000 exchanges | within 50 ps, at most 15 ps | run by CI, not yet read back | `make test TEST=steady_state SEED=44` |
+| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | 0.05 ps, 5.37 ps, 19.0 ps (2,800 s wall) | `make test TEST=steady_state SEED=44` |
 | Delay and offset against the reference model | one LSB | exact on every exchange | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
 | Arrival error over a phase sweep across the wrap | | 5.3 ps worst | `make test TEST=phase_sweep SEED=4` |
@@ -172,8 +171,7 @@ from single seeds, measured while other builds were loading the machine.
 ## Known issues
 
 - The 2,000-exchange steady-state measurement runs in CI beside the suite and
-  takes most of the CI time. It was not completed during development, so its
-  figure is not yet in the table above.
+  takes most of the CI time (about 47 minutes on a loaded machine).
 - Coverage (`make coverage`) is not part of the per-landing CI because it
   doubles the simulation time. Its figures above come from one run of the
   suite and the unit benches.
