@@ -1,13 +1,17 @@
 # =============================================================================
-# config.mk : OpenROAD flow settings for wtt_core on ASAP7
+# config.mk : OpenROAD flow settings for wtt_core and its units on ASAP7
 # =============================================================================
 
 SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 
+# UNIT names one module to lay out alone; empty means the whole core
+UNIT ?=
+TOP  := $(if $(UNIT),$(UNIT),wtt_core)
+
 export PLATFORM           = asap7
-export DESIGN_NAME        = wtt_core
-export DESIGN_NICKNAME    = wtt_core
+export DESIGN_NAME        = $(TOP)
+export DESIGN_NICKNAME    = $(TOP)
 export VERILOG_FILES      = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/wtt.f))
 export SDC_FILE           = $(REPO_DIR)/syn/constraints.sdc
 

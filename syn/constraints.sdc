@@ -1,5 +1,5 @@
 # =============================================================================
-# constraints.sdc : clocks and port delays for wtt_core (ps)
+# constraints.sdc : clocks and port delays for wtt_core and its units (ps)
 # =============================================================================
 
 # Clocks
@@ -7,48 +7,94 @@ set clk_period   1875.0
 set dmtd_period  [expr {1875.0 * 16385.0 / 16384.0}]
 set pclk_period  5000.0
 
-create_clock -name clk      -period $clk_period  [get_ports clk]
-create_clock -name rx_clk0  -period $clk_period  [get_ports {rx_clk[0]}]
-create_clock -name rx_clk1  -period $clk_period  [get_ports {rx_clk[1]}]
-create_clock -name dmtd_clk -period $dmtd_period [get_ports dmtd_clk]
-create_clock -name pclk     -period $pclk_period [get_ports pclk]
+# The same file serves the core and each unit laid out alone, so a clock is
+# created only where its port exists.
+proc clock_on_port {name port period} {
+  set ports [get_ports -quiet $port]
+  if {[llength $ports] == 0} {
+    return ""
+  }
+  create_clock -name $name -period $period $ports
+  return $name
+}
+
+set clocks {}
+foreach {name port period} [list \
+  clk      clk         $clk_period \
+  rx_clk   rx_clk      $clk_period \
+  rx_clk0  {rx_clk[0]} $clk_period \
+  rx_clk1  {rx_clk[1]} $clk_period \
+  dmtd_clk dmtd_clk    $dmtd_period \
+  pclk     pclk        $pclk_period] {
+  set made [clock_on_port $name $port $period]
+  if {$made ne ""} {
+    lappend clocks $made
+  }
+}
 
 # Every crossing goes through a synchronizer or handshake wrapper, and the
 # DDMTD samplers take clk and rx_clk as data on purpose, so the domains are
 # timed only within themselves.
-set_clock_groups -asynchronous \
-  -group {clk} -group {rx_clk0} -group {rx_clk1} -group {dmtd_clk} -group {pclk}
+if {[llength $clocks] > 1} {
+  set groups {}
+  foreach clock $clocks {
+    lappend groups -group $clock
+  }
+  set_clock_groups -asynchronous {*}$groups
+}
+
+# Port domains
+proc port_clock {name} {
+  set base [regsub {\[.*$} $name {}]
+  if {[regexp {^(presetn|paddr|psel|penable|pwrite|pwdata|pstrb|pprot|prdata|pready|pslverr|irq)$} $base]} {
+    return pclk
+  }
+  if {[regexp {^(dmtd_rst_n|clk_sample|rx_clk_sample)$} $base]} {
+    return dmtd_clk
+  }
+  if {[regexp {^(rx_rst_n|pcs_rx_.*|user_rx_.*|framer_merger_event.*|merger_framer_event_ack)$} $base]} {
+    if {[llength [get_clocks -quiet rx_clk]] > 0} {
+      return rx_clk
+    }
+    # Per-port buses of the core are packed, so the port is the bit index
+    # divided by the width of one port's field.
+    if {[llength [get_clocks -quiet rx_clk0]] > 0} {
+      set width [llength [get_ports "$base\[*\]"]]
+      regexp {\[([0-9]+)\]$} $name -> bit
+      return "rx_clk[expr {$bit / ($width / 2)}]"
+    }
+  }
+  return clk
+}
 
 # Port delays: 20 % of the period as maximum, 5 % as minimum
-proc port_delays {clock period ins outs} {
+set periods [dict create clk $clk_period rx_clk $clk_period rx_clk0 $clk_period \
+  rx_clk1 $clk_period dmtd_clk $dmtd_period pclk $pclk_period]
+
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {[regsub {\[.*$} $name {}] in {clk rx_clk dmtd_clk pclk}} {
+    continue
+  }
+
+  # Event inputs are asynchronous and enter through bit synchronizers
+  if {[regexp {^ev_in} $name]} {
+    set_false_path -from $port
+    continue
+  }
+
+  set clock [port_clock $name]
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    set clock clk
+  }
+  set period [dict get $periods $clock]
   set max [expr {0.20 * $period}]
   set min [expr {0.05 * $period}]
-  if {[llength $ins] > 0} {
-    set_input_delay  -clock $clock -max $max $ins
-    set_input_delay  -clock $clock -min $min $ins
-  }
-  if {[llength $outs] > 0} {
-    set_output_delay -clock $clock -max $max $outs
-    set_output_delay -clock $clock -min $min $outs
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -clock $clock -max $max $port
+    set_input_delay -clock $clock -min $min $port
+  } else {
+    set_output_delay -clock $clock -max $max $port
+    set_output_delay -clock $clock -min $min $port
   }
 }
-
-port_delays clk $clk_period \
-  [get_ports {rst_n user_tx_data* user_tx_k*}] \
-  [get_ports {pcs_tx_data* pcs_tx_k* dac_word* dac_load pps_out pps_delay_code*}]
-
-port_delays pclk $pclk_period \
-  [get_ports {presetn paddr* psel penable pwrite pwdata* pstrb* pprot*}] \
-  [get_ports {prdata* pready pslverr irq}]
-
-port_delays dmtd_clk $dmtd_period [get_ports dmtd_rst_n] {}
-
-foreach p {0 1} {
-  port_delays rx_clk$p $clk_period \
-    [get_ports [list "rx_rst_n\[$p\]" "pcs_rx_data\[$p\]*" "pcs_rx_k\[$p\]*" \
-      "pcs_rx_code_err\[$p\]*" "pcs_rx_aligned\[$p\]" "pcs_rx_bitslip\[$p\]*"]] \
-    [get_ports [list "user_rx_data\[$p\]*" "user_rx_k\[$p\]*" "user_rx_link_up\[$p\]"]]
-}
-
-# Event inputs are asynchronous and enter through bit synchronizers
-set_false_path -from [get_ports ev_in*]

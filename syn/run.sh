@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : OpenROAD flow for wtt_core, synthesis or layout
+# run.sh : OpenROAD flow for wtt_core, synthesis or unit layout
 # =============================================================================
 set -euo pipefail
 stage=$1
@@ -10,20 +10,36 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 command -v openroad >/dev/null || { echo "missing tool: openroad" >&2; exit 1; }
 export TMPDIR=/tmp
 
+# Units laid out alone, smallest first
+units=${UNITS:-wtt_pps_event wtt_merger wtt_timebase wtt_framer wtt_ddmtd wtt_servo wtt_regs wtt_xchg_master wtt_xchg_arith wtt_xchg_slave}
+cores=${PNR_CORES:-$(nproc)}
+
 flow() {
-  make -C "$out" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" \
-    WORK_HOME="$out" NUM_CORES="$(nproc)" "$@"
+  local dir=$1
+  shift
+  make -C "$dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" \
+    WORK_HOME="$dir" NUM_CORES="$cores" "$@"
 }
 
 case $stage in
   synth)
-    flow synth
-    flow run RUN_SCRIPT="$repo/syn/timing.tcl" RUN_LOG_NAME_STEM=timing | tee "$out/timing.rpt"
-    python3 "$repo/syn/report.py" "$out"
+    flow "$out" synth
+    flow "$out" run RUN_SCRIPT="$repo/syn/timing.tcl" RUN_LOG_NAME_STEM=timing | tee "$out/timing.rpt"
+    python3 "$repo/syn/report.py" synth "$out"
     ;;
   pnr)
-    flow
-    python3 "$repo/syn/report.py" "$out"
+    for unit in $units; do
+      mkdir -p "$out/$unit"
+      start=$(date +%s)
+      if flow "$out/$unit" UNIT="$unit" > "$out/$unit/flow.log" 2>&1 \
+        && flow "$out/$unit" UNIT="$unit" run RUN_SCRIPT="$repo/syn/signoff.tcl" \
+          RUN_LOG_NAME_STEM=signoff > "$out/$unit/signoff.rpt" 2>&1; then
+        echo "$unit flow done in $(( $(date +%s) - start )) s"
+      else
+        echo "$unit flow failed after $(( $(date +%s) - start )) s, log $out/$unit/flow.log"
+      fi
+    done
+    python3 "$repo/syn/report.py" pnr "$out" $units
     ;;
   *)
     echo "usage: run.sh synth|pnr OUTDIR" >&2
