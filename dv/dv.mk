@@ -10,6 +10,8 @@ TEST        ?=
 DV_RTL_F    ?= rtl/wtt.f rtl/wtt_sva.f formal/wtt_props.f
 DV_JOBS     ?= $(shell nproc)
 DV_COPT     ?= -O2
+# Parameter overrides of the bench top, for example Port1En=0 PpsEn=0
+DV_PARAMS   ?=
 DV_BIN_DIR  := $(BUILD)/dv_n$(LOG2N)
 DV_BIN      := $(DV_BIN_DIR)/Vwtt_tb_top
 DV_LOG_DIR  := $(BUILD)/dv_logs_n$(LOG2N)
@@ -28,10 +30,11 @@ DV_SRCS := \
 
 DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
   $(DV_DIR)/tests/wtt_tests_loop.svh $(DV_DIR)/tests/wtt_tests_periph.svh \
-  $(DV_DIR)/tests/wtt_tests_extra.svh $(DV_DIR)/tests/wtt_tests_xchg.svh
+  $(DV_DIR)/tests/wtt_tests_extra.svh $(DV_DIR)/tests/wtt_tests_xchg.svh \
+  $(DV_DIR)/tests/wtt_tests_reset.svh $(DV_DIR)/tests/wtt_tests_fault.svh
 
 DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
-  --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) \
+  --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) $(addprefix -G,$(DV_PARAMS)) \
   -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT)
 
 # Every flop starts at a random value drawn from the run's seed;

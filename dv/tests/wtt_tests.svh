@@ -886,6 +886,16 @@ initial begin
     run_xchg_test(test_name, 1'b0, known_xchg);
     test_known |= known_xchg;
   end
+  begin
+    bit known_reset;
+    run_reset_test(test_name, 1'b0, known_reset);
+    test_known |= known_reset;
+  end
+  begin
+    bit known_fault;
+    run_fault_test(test_name, 1'b0, known_fault);
+    test_known |= known_fault;
+  end
   if (!test_known) begin
     fail($sformatf("unknown test %s", test_name));
     finish_test();
@@ -923,4 +933,30 @@ initial begin : xchg_tests
   wait (test_started);
   run_xchg_test(test_name, 1'b1, known_xchg);
   if (known_xchg) finish_test();
+end
+
+// ===========================================================================
+// Reset, reset-window and build-option tests
+// ===========================================================================
+
+`include "wtt_tests_reset.svh"
+
+initial begin : reset_tests
+  bit known_reset;
+  wait (test_started);
+  run_reset_test(test_name, 1'b1, known_reset);
+  if (known_reset) finish_test();
+end
+
+// ===========================================================================
+// Directed tests for single faults of the mutant table
+// ===========================================================================
+
+`include "wtt_tests_fault.svh"
+
+initial begin : fault_tests
+  bit known_fault;
+  wait (test_started);
+  run_fault_test(test_name, 1'b1, known_fault);
+  if (known_fault) finish_test();
 end
