@@ -32,17 +32,6 @@ foreach {name port period} [list \
   }
 }
 
-# Every crossing goes through a synchronizer or handshake wrapper, and the
-# DDMTD samplers take clk and rx_clk as data on purpose, so the domains are
-# timed only within themselves.
-if {[llength $clocks] > 1} {
-  set groups {}
-  foreach clock $clocks {
-    lappend groups -group $clock
-  }
-  set_clock_groups -asynchronous {*}$groups
-}
-
 # Port domains
 proc port_clock {name} {
   set base [regsub {\[.*$} $name {}]
@@ -67,9 +56,30 @@ proc port_clock {name} {
   return clk
 }
 
-# Port delays: 20 % of the period as maximum, 5 % as minimum
+# Every crossing goes through a synchronizer or handshake wrapper, and the
+# DDMTD samplers take clk and rx_clk as data on purpose, so the domains are
+# timed only within themselves.
+
+# Port delays: 20 % of the period as maximum, 5 % as minimum. Inside the
+# core a unit's ports face flops of other units on the same clock tree, so
+# the delays are taken from a virtual copy of each clock that carries the
+# tree's insertion delay (150 to 180 ps at the slow corner on the merger).
+# Without it a unit that registers a wide input bus directly needs a hold
+# buffer on every bit, which the core itself never needs.
+set io_latency 200.0
 set periods [dict create clk $clk_period rx_clk $clk_period rx_clk0 $clk_period \
   rx_clk1 $clk_period dmtd_clk $dmtd_period pclk $pclk_period]
+foreach clock $clocks {
+  create_clock -name v_$clock -period [dict get $periods $clock]
+  set_clock_latency $io_latency [get_clocks v_$clock]
+}
+if {[llength $clocks] > 1} {
+  set groups {}
+  foreach clock $clocks {
+    lappend groups -group [list $clock v_$clock]
+  }
+  set_clock_groups -asynchronous {*}$groups
+}
 
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [get_full_name $port]
@@ -91,10 +101,10 @@ foreach port [concat [all_inputs] [all_outputs]] {
   set max [expr {0.20 * $period}]
   set min [expr {0.05 * $period}]
   if {[get_property $port direction] eq "input"} {
-    set_input_delay -clock $clock -max $max $port
-    set_input_delay -clock $clock -min $min $port
+    set_input_delay -clock v_$clock -max $max $port
+    set_input_delay -clock v_$clock -min $min $port
   } else {
-    set_output_delay -clock $clock -max $max $port
-    set_output_delay -clock $clock -min $min $port
+    set_output_delay -clock v_$clock -max $max $port
+    set_output_delay -clock v_$clock -min $min $port
   }
 }
