@@ -5,21 +5,25 @@ Wasatch-TTC Design Review
 1 Method
 ========
 
-The architecture was reviewed before any design work by engineers who had
-no part in it and were given only the requirements and the architecture.
-They worked concrete cases through the plan step by step, with operations
-meeting on the same state, full queues, errors and resets in mid-operation,
-recomputed its budgets, and reported only faults they could show with a
-failing case. The plan was fixed for each finding (DR-1 to DR-10). A second
-review of the fixed plan found five more cases (SR-1 to SR-5), and their
-rules are part of the Interface Specification.
+The architecture was reviewed before any design work, with only the
+requirements and the architecture as input and by reviewers who had no part
+in the plan. Concrete cases were worked through the plan step by step, with
+operations meeting on the same state, full queues, errors and resets in
+mid-operation, and its budgets were recomputed. Only faults that could be
+shown with a failing case were reported. The plan was fixed for each
+finding (DR-1 to DR-10). A second review of the fixed plan found five more
+cases (SR-1 to SR-5), and their rules are part of the Interface
+Specification.
 
 2 Findings
 ==========
 
 The following table lists every finding with its failing case, its
 severity, the fix taken or the reason for none, and the test or run that
-covers it. A test named "planned" is not yet in the suite.
+covers it. Test names are those of the top-level suite. The unit benches
+run as make unit-arith, unit-ddmtd and unit-servo, and steady_state and
+lock_full_ratio run in CI beside the suite. A case marked "not covered" has
+no test yet.
 
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | ID           | Failing case                               | Severity | Fix                                    | Covered by                       |
@@ -47,19 +51,19 @@ covers it. A test named "planned" is not yet in the suite.
 | DR-3         | The frequency loop could start only after  | High     | The frequency loop starts at the slave | lock_10km: lock time from        |
 |              | a complete exchange, which costs up to one |          | port's link-up from the DDMTD alone.   | link-up from +20 ppm and from    |
 |              | sync interval plus the round trip (about   |          | The time step is taken at the first    | -20 ppm. The longest sync        |
-|              | 345 us at the default interval and over 2  |          | valid exchange after FREQ_LOCK.        | interval is planned.             |
+|              | 345 us at the default interval and over 2  |          | valid exchange after FREQ_LOCK.        | interval is not covered.         |
 |              | ms at S = 20). The 2 ms frequency-lock     |          |                                        |                                  |
 |              | target could not be met, and the first     |          |                                        |                                  |
 |              | step was taken while the frequency was     |          |                                        |                                  |
 |              | still 20 ppm off.                          |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-4         | Timestamps carried no epoch of their own.  | High     | An 8-bit epoch is latched with every   | master_step_frame,               |
-|              | A master step while a FOLLOW_UP waits      |          | timestamp. An entry completes only     | slave_step_merger and            |
-|              | behind a frame sends the pre-step t1 with  |          | with equal remote epochs and the       | master_reset_midexchange.        |
-|              | the new epoch, and the round trip absorbs  |          | current local epoch, the servo drops   |                                  |
-|              | the step. A slave step while a SYNC is in  |          | records of an old local epoch, and     |                                  |
-|              | the merger, or while a complete exchange   |          | exchanges with a negative or too large |                                  |
-|              | waits for the arithmetic, publishes a      |          | round trip are discarded.              |                                  |
+|              | A master step while a FOLLOW_UP waits      |          | timestamp. An entry completes only     | slave_step_merger,               |
+|              | behind a frame sends the pre-step t1 with  |          | with equal remote epochs and the       | master_reset_midexchange,        |
+|              | the new epoch, and the round trip absorbs  |          | current local epoch, the servo drops   | xchg_master_step_followup_late,  |
+|              | the step. A slave step while a SYNC is in  |          | records of an old local epoch, and     | xchg_slave_step_sync_in_merger   |
+|              | the merger, or while a complete exchange   |          | exchanges with a negative or too large | and                              |
+|              | waits for the arithmetic, publishes a      |          | round trip are discarded.              | xchg_slave_step_during_arith.    |
 |              | pre-step offset and causes a second step.  |          |                                        |                                  |
 |              | A 2-bit epoch also repeats after four      |          |                                        |                                  |
 |              | steps and restarts at a master reset.      |          |                                        |                                  |
@@ -68,7 +72,7 @@ covers it. A test named "planned" is not yet in the suite.
 |              | burst of bad messages or the master's      |          | of entry (refined by SR-5), and the    | entered by link loss, by missed  |
 |              | local reset), or firmware moves the slave  |          | roles of both ports are held in one    | exchanges and by a role change,  |
 |              | role in two writes. The servo enters       |          | register that is written as a whole.   | each followed by relock.         |
-|              | HOLDOVER and could leave it only by a      |          |                                        |                                  |
+|              | HOLDOVER and could leave it only by a      |          |                                        | xchg_role_loss_mid_exchange.     |
 |              | relink, which never comes.                 |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-6         | The master's time is set forward by 1.7e9  | High     | In PHASE a programmed run of exchanges | master_step_relock.              |
@@ -80,12 +84,12 @@ covers it. A test named "planned" is not yet in the suite.
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-7         | A FOLLOW_UP sent right behind its SYNC can | Medium   | A table entry is opened by whichever   | The exchange models of make      |
 |              | reach the exchange engine before the       |          | of the SYNC's receive stamp and its    | model, which take both orders.   |
-|              | merger's receive stamp of that SYNC. It    |          | FOLLOW_UP arrives first.               | followup_behind_sync sends the   |
-|              | was dropped as unknown, and every exchange |          |                                        | FOLLOW_UP right behind its SYNC, |
-|              | timed out.                                 |          |                                        | but with the RTL's latencies the |
-|              |                                            |          |                                        | stamp still arrives first, so a  |
-|              |                                            |          |                                        | unit test of the FOLLOW_UP-first |
-|              |                                            |          |                                        | order is planned.                |
+|              | merger's receive stamp of that SYNC. It    |          | FOLLOW_UP arrives first.               | xchg_followup_first and          |
+|              | was dropped as unknown, and every exchange |          |                                        | xchg_stamp_first give the two    |
+|              | timed out.                                 |          |                                        | orders at the slave table, and   |
+|              |                                            |          |                                        | followup_behind_sync sends the   |
+|              |                                            |          |                                        | FOLLOW_UP right behind its SYNC. |
+|              |                                            |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-8         | At 10 km the round trip is about 6.4e9 LSB | High     | The ratio (1 + alpha) / (2 + alpha) is | unit-arith (corners and random   |
 |              | (2^32.6), so rtt x (2^32 + alpha) exceeds  |          | formed in Q0.64 from a 97-bit          | over the full alpha and          |
@@ -158,19 +162,19 @@ design or are accepted as they are.
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | ID           | Failing case                               | Severity | Fix                                    | Covered by                       |
 +==============+============================================+==========+========================================+==================================+
-| MC-1 Master  | Model checking of the exchange protocol:   | High     | After a reset a master port waits 2 x  | Planned:                         |
-| restart      | after a master's clk reset its sequence    |          | XCHG_TIMEOUT cycles in the MASTER role | xchg_master_reset_sync_alias,    |
-|              | number and epoch restart at 0, so a SYNC,  |          | before its first SYNC and drops every  | xchg_master_reset_stale_dreq and |
-|              | FOLLOW_UP or DELAY_REQ of the previous     |          | DELAY_REQ received before it           | xchg_master_reset_old_followup.  |
-|              | incarnation carries the same number and    |          | (Interface Specification, section      | The message model fails without  |
-|              | epoch as a new one, and the slave          |          | 11.2).                                 | the rule and passes with it.     |
+| MC-1 Master  | Model checking of the exchange protocol:   | High     | After a reset a master port waits 2 x  | xchg_master_reset_sync_alias,    |
+| restart      | after a master's clk reset its sequence    |          | XCHG_TIMEOUT cycles in the MASTER role | xchg_master_reset_stale_dreq and |
+|              | number and epoch restart at 0, so a SYNC,  |          | before its first SYNC and drops every  | xchg_master_reset_old_followup.  |
+|              | FOLLOW_UP or DELAY_REQ of the previous     |          | DELAY_REQ received before it           | The message model fails without  |
+|              | incarnation carries the same number and    |          | (Interface Specification, section      | the rule and passes with it.     |
+|              | epoch as a new one, and the slave          |          | 11.2).                                 |                                  |
 |              | publishes an exchange that mixes the two.  |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
-| MC-2 Double  | Model checking: two bit errors in one      | Low      | None. The round-trip check discards    | Planned:                         |
-| bit error in | character can change a SYNC's sequence     |          | the record when the sync interval      | xchg_marker_seq_double_error.    |
-| a marker     | number without a code or disparity error.  |          | exceeds the round trip, and otherwise  | The model's corruption variant   |
-|              | After a lost SYNC n, a corrupted SYNC n+1  |          | its offset of about half an interval   | shows the case.                  |
-|              | read as n gives a record whose t1 and t2   |          | only counts toward step_run in PHASE.  |                                  |
-|              | come from different SYNCs.                 |          | The risk is stated in the Interface    |                                  |
+| MC-2 Double  | Model checking: two bit errors in one      | Low      | None. The round-trip check discards    | xchg_marker_seq_double_error,    |
+| bit error in | character can change a SYNC's sequence     |          | the record when the sync interval      | listed as a known issue because  |
+| a marker     | number without a code or disparity error.  |          | exceeds the round trip, and otherwise  | the servo is not yet in PHASE    |
+|              | After a lost SYNC n, a corrupted SYNC n+1  |          | its offset of about half an interval   | when the mixed record arrives on |
+|              | read as n gives a record whose t1 and t2   |          | only counts toward step_run in PHASE.  | its seed. The model's corruption |
+|              | come from different SYNCs.                 |          | The risk is stated in the Interface    | variant shows the case.          |
 |              |                                            |          | Specification, section 11.5.           |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
