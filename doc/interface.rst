@@ -158,6 +158,15 @@ clock by a two-stage reset synchronizer inside the core.
 | pclk      | up to 200 MHz         | presetn     | APB4 slave and its side of the bus bridge      |
 +-----------+-----------------------+-------------+------------------------------------------------+
 
+A release is counted in rising edges of the domain's own clock. C1 is the
+first rising edge after the reset port rises, known to within one edge
+because the port is asynchronous to the clock. The synchronized reset rises
+at C2, which this specification calls the release, and the domain's logic
+first samples its inputs at C3. The first cycle after the release is the
+cycle that ends at C3. Where a later section says that a domain's reset is
+high at an edge, it means the synchronized reset. An assertion takes effect
+at once, without a clock edge.
+
 Every crossing between domains goes through one of three library wrappers:
 a bit synchronizer, a reset synchronizer, or a request/acknowledge
 handshake that holds its data stable. A handshake resynchronizes when
@@ -188,11 +197,34 @@ it is in reset.
 |             | cleared                              | full new window, stamps coarse while the phase is    |
 |             |                                      | invalid                                              |
 +-------------+--------------------------------------+------------------------------------------------------+
-| presetn     | APB slave reset, irq low             | Register storage, servo and time base unaffected     |
+| presetn     | APB slave reset, irq low             | Register storage, servo and time base unaffected,    |
+|             |                                      | an access in flight dropped (section 4.3)            |
 +-------------+--------------------------------------+------------------------------------------------------+
 
-While ``rst_n`` is asserted, ``pcs_tx_data`` and ``pcs_tx_k`` are zero
-(and for 3 cycles after), ``dac_load`` is low, ``pps_out`` is low and event
+The following table gives, for each reset, the first transfer that the
+ports accept after it. Edges count as in section 4.1 on the reset's own
+clock, except for APB accesses, whose windows count pclk edges from the
+reset port (section 4.3). Before these edges the ports take nothing.
+
+===========  ======================  ==================================================================
+Reset        Port                    First transfer accepted
+===========  ======================  ==================================================================
+rst_n        ``user_tx_*[p]``        The word sampled at C3, which appears on ``pcs_tx_*[p]`` after C5
+rst_n        ``ev_in``               An edge whose new level the first synchronizer stage samples at C4
+rst_n        APB                     An access that starts at R5 (PSLVERR from R1 to R4)
+rx_rst_n[p]  ``pcs_rx_*[p]``         The characters sampled at C3 of ``rx_clk[p]``
+dmtd_rst_n   none                    The samplers first take clk and ``rx_clk`` at C3 of ``dmtd_clk``
+presetn      APB                     An access that starts at P5, taken from an access waiting earlier
+===========  ======================  ==================================================================
+
+A reset of ``rx_rst_n[p]``, ``dmtd_rst_n`` or ``presetn`` leaves the ports
+of the other domains running, and they accept every transfer, including the
+one in the first cycle after that reset ends. A reset of ``rst_n`` also
+refuses APB accesses, because the register storage is on clk, but leaves
+the receive ports running.
+
+While ``rst_n`` is asserted, and up to C5 after it, ``pcs_tx_data`` and
+``pcs_tx_k`` are zero. While it is asserted ``dac_load`` is low, ``pps_out`` is low and event
 inputs are ignored. A transmit request held by the framer is lost. After
 ``rst_n`` is released the core starts from time 0 in epoch 0, so a
 neighbour that was exchanging with it sees a round trip that is negative or
@@ -201,21 +233,94 @@ above RTT_MAX and discards those exchanges (section 11.5).
 4.3 APB Access Around Resets
 ----------------------------
 
-The clk reset reaches pclk through a reset synchronizer and a bit
-synchronizer, so pclk sees it begin and end about four pclk edges late. An
-access that starts while pclk sees the clk reset completes at once with
-PSLVERR. An access that is waiting for the clk side when pclk begins to see
-the reset completes with PSLVERR within one pclk cycle, and a write in it
-may or may not have taken effect. An access that starts within about six
-pclk cycles after the clk reset ends may still complete with PSLVERR and no
-effect. Later accesses are served normally and see the reset values.
+The APB slave sees the clk reset through a reset synchronizer on pclk,
+driven from the ``rst_n`` port, and a two-stage bit synchronizer behind it.
+The windows below therefore count pclk edges from the ports and do not
+depend on the phase between clk and pclk. The edges are named as follows:
 
-A reset of presetn alone resets the APB slave and holds ``irq`` low. The
-register storage on clk keeps its values. A write in flight when presetn
-is asserted may or may not take effect. An access that starts while the
-APB slave is still held by its reset synchronizer (two pclk edges after
-presetn rises) is taken when the slave leaves reset and is served
-normally.
+- F1 is the first rising edge of pclk after ``rst_n`` falls, and Fk the
+  k-th.
+- R1 is the first rising edge of pclk after ``rst_n`` rises, and Rk the
+  k-th.
+- P1 is the first rising edge of pclk after ``presetn`` rises, and Pk the
+  k-th.
+
+Both resets are asynchronous to pclk. A change inside the setup and hold
+window of a pclk edge can be taken at that edge or at the next, so F1, R1
+and P1 are each known to within one edge, and the later edges follow them
+exactly. In a simulation without metastability they are exact, provided the
+reset does not change in the same time step as a rising edge of pclk.
+
+An access starts at the first rising edge of pclk at which the idle slave
+samples ``psel`` high, which in normal operation is the edge that ends its
+setup phase.
+
+The following table gives the outcome of an access by its start edge after
+``rst_n`` rises, with ``presetn`` high throughout.
+
+=============  ============================================================
+Start edge     Outcome
+=============  ============================================================
+Before R1      PSLVERR, no effect (clk reset, see below)
+R1             PSLVERR, no effect (first pclk cycle after the reset ends)
+R2, R3         PSLVERR, no effect
+R4             PSLVERR, no effect (last edge of the window)
+R5 and later   Served normally, registers at their reset values
+=============  ============================================================
+
+An access that ends with PSLVERR because of the clk reset has ``pready``
+high in the cycle that ends at the later of F4 and the edge after its start
+edge. Outside a short ``rst_n`` pulse this means no wait state. An access
+that starts at R5 or later completes with the latency of section 15.1. The
+window assumes clk is running. The clk logic leaves its reset at the second rising
+edge of clk after ``rst_n`` rises, long before R5.
+
+When ``rst_n`` falls, an access that starts at F3 or later completes with
+PSLVERR and no effect. An access that starts at F1 or F2, and an access
+that is waiting for the clk side when ``rst_n`` falls, complete with PSLVERR
+at F4. The one exception is an access that has been given ``pready``
+before ``rst_n`` falls, which completes normally. A write that ends with
+PSLVERR this way can have reached the register storage before the reset,
+but the reset returns every register on clk to its reset value, so none of
+its effect remains. A pulse on ``rst_n`` shorter than four pclk cycles
+overlaps the two sequences of edges, and the rules of both apply. For
+example, an access that starts at R1 where R1 is F1 completes with PSLVERR
+at F4.
+
+A reset of ``presetn`` alone resets the APB slave and nothing else. The
+register storage, the time base and every other unit on clk keep their
+state and keep running. The following table gives the outputs and the
+outcome of an access around it.
+
+======================  ======================================================
+Interval                APB slave
+======================  ======================================================
+``presetn`` low to P2   In reset, ``pready``, ``pslverr``, ``prdata`` and
+                        ``irq`` low
+P3 and P4               Out of reset but takes no access, ``irq`` can rise at
+                        P4 at the earliest
+P5 and later            An access starts at the first edge at which ``psel``
+                        is sampled high, at P5 at the earliest, and is served
+                        normally
+======================  ======================================================
+
+The slave takes no access before P5, so that its view of the clk reset has
+been sampled afresh when it takes the first one. An access that is on the
+bus earlier waits with ``pready`` low and starts at P5.
+
+An access in flight when ``presetn`` falls is dropped at once. The slave
+never completes it, and ``pready`` stays low. Whether it took effect is
+free. It did exactly when its request had reached the register storage on
+clk before ``presetn`` fell. An APB master is expected to be reset with
+``presetn``. A master that keeps the access on the bus sees it taken again
+at P5 as a new access, so a write can take effect twice and a read of an
+event FIFO can pop two entries.
+
+When both resets are released, an access is served normally if it starts at
+or after both P5 and R5. One that starts at P5 or later but before R5
+completes with PSLVERR and no effect. A reset of ``rx_rst_n[p]`` or
+``dmtd_rst_n`` does not touch the APB slave, and an access in the first
+pclk cycle after either is served normally.
 
 5 Formats and Constants
 =======================
@@ -1359,9 +1464,11 @@ x - 122880.
 Each event input passes through a two-stage bit synchronizer, and an edge
 is detected by comparing the synchronizer's output with its value one
 cycle earlier. EVENT_CFG selects per input no edge, rising, falling or both
-edges. While EVENTS_EN is clear detected edges are dropped, not queued. An
-input that is high when reset ends gives no event, because detection is
-armed three cycles after reset.
+edges. While EVENTS_EN is clear detected edges are dropped, not queued.
+After ``rst_n`` an edge is taken when the first synchronizer stage samples
+its new level at C4 or later (section 4.1). A level sampled at C3 is the
+starting level, so an input that is high when the reset ends gives no
+event.
 
 Let k be the first clk rising edge at which the first synchronizer stage
 samples the new level. The capture is T(k) with the epoch of cycle k,
@@ -1387,8 +1494,20 @@ The APB4 slave runs on pclk and forwards each access to the register
 storage on clk. ``pready`` stays low until the access has completed there,
 and the completing cycle carries ``pready``, ``pslverr`` and ``prdata``.
 ``prdata`` is zero for writes and for errors. Address bits [1:0] and
-``pprot`` are ignored. With the clk side idle an access takes about 3 clk
-cycles, 5 pclk cycles and a 3-cycle clk pipeline.
+``pprot`` are ignored.
+
+An access that starts at pclk edge S (section 4.3) is handed to the bus
+bridge at S + 1. Let K1 be the first clk edge after S + 1. The register
+storage takes the access at K4, and the bridge takes its response at K5.
+Let Q1 be the first pclk edge after K5. The slave raises ``pready`` at Q4,
+so the access completes at Q5. K1 and Q1 each carry the one-edge
+uncertainty of a synchronizer, and every other edge follows exactly. With
+pclk at 200 MHz and clk at 533.33 MHz an access therefore completes at
+S + 7 in a simulation without metastability, and at S + 7 to S + 9 in
+silicon. The
+hand-over comes later than S + 1 only while the bridge's crossing
+restarts after a reset. An access that starts at R5 is handed over at R6
+or R7, and one that starts at P5 or P6 is handed over at P8.
 
 An access completes with ``pslverr`` high in the cases of the following
 table. It then changes nothing and has no read side effect.
@@ -1396,7 +1515,7 @@ table. It then changes nothing and has no read side effect.
 ====  ========================================================================================
 Case  Access
 ====  ========================================================================================
-1     Any access while the clk domain is in reset as seen on pclk (section 4.3)
+1     An access refused by the clk reset, as section 4.3 defines
 2     An unmapped offset, including the gaps inside blocks and counter index j of 12 and above
 3     A write with ``pstrb`` other than 4'b1111 (partial writes are not supported)
 4     A write to a read-only register
@@ -1794,10 +1913,11 @@ correct.
 | Registers   | Time snapshot in the cycle of a step    | The snapshot holds one cycle's time and  |
 |             |                                         | epoch                                    |
 +-------------+-----------------------------------------+------------------------------------------+
-| APB         | Access while the clk domain is in reset | PSLVERR, no effect (section 4.3)         |
+| APB         | Access in the clk reset window, or      | PSLVERR, no effect remains (section 4.3) |
+|             | waiting for clk when rst_n falls        |                                          |
 +-------------+-----------------------------------------+------------------------------------------+
-| APB         | Write in flight when rst_n or presetn   | Order free, the write may or may not     |
-|             | is asserted                             | take effect                              |
+| APB         | Access in flight when presetn falls     | Dropped without completion, whether it   |
+|             |                                         | took effect is free (section 4.3)        |
 +-------------+-----------------------------------------+------------------------------------------+
 
 18 Errors

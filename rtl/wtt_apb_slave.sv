@@ -21,6 +21,7 @@ module wtt_apb_slave
     // Register storage, clk
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic                 rst_port_n,
     output logic                 apb_regs_req_valid,
     output logic                 apb_regs_req_write,
     output logic [AddrWidth-1:0] apb_regs_req_addr,
@@ -62,14 +63,17 @@ module wtt_apb_slave
   // clk reset as seen on pclk
   // ===========================================================================
 
-  // The reset synchronizer keeps a short clk reset visible for two pclk edges,
-  // and the bit synchronizer then removes its asynchronous assertion.
+  // The clk reset is taken from the core port, not from the clk reset
+  // synchronizer, so the APB error window counts pclk edges from the port
+  // alone and does not move with the clk to pclk phase. The reset synchronizer
+  // keeps a short clk reset visible for two pclk edges, and the bit
+  // synchronizer then removes its asynchronous assertion.
   logic clk_reset_pclk_n;
   logic clk_down_pclk;
 
   wtt_sync_reset u_sync_reset_clk (
       .clk      (pclk),
-      .rst_in_n (rst_n),
+      .rst_in_n (rst_port_n),
       .rst_out_n(clk_reset_pclk_n)
   );
 
@@ -129,6 +133,24 @@ module wtt_apb_slave
   );
 
   // ===========================================================================
+  // Start delay after presetn
+  // ===========================================================================
+
+  // Starts wait until the clk-down synchronizer holds a sampled value, not its
+  // reset value, so an access after presetn always sees the true clk state.
+  localparam int unsigned WarmStages = 2;
+
+  logic [WarmStages-1:0] warm_q;
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      warm_q <= '0;
+    end else begin
+      warm_q <= {warm_q[WarmStages-2:0], 1'b1};
+    end
+  end
+
+  // ===========================================================================
   // APB state machine, pclk
   // ===========================================================================
 
@@ -144,7 +166,7 @@ module wtt_apb_slave
   logic                       rsp_match;
   logic                       complete;
 
-  assign start       = (state_q == APB_IDLE) && psel;
+  assign start       = (state_q == APB_IDLE) && psel && warm_q[WarmStages-1];
   assign start_error = clk_down_pclk || (pwrite && (pstrb != 4'hF));
   assign rsp_match   = rsp_dst_valid && (rsp_dst_data.tag == tag_q);
   assign complete    = psel && penable && pready;

@@ -382,6 +382,7 @@ module wtt_core
     .irq                        (irq),
     .clk                        (clk),
     .rst_n                      (clk_rst_n_sync),
+    .rst_port_n                 (rst_n),
     .regs_all_cfg               (regs_all_cfg),
     .regs_tb_step_valid         (regs_tb_step_valid),
     .regs_tb_step               (regs_tb_step),

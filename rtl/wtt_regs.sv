@@ -28,6 +28,7 @@ module wtt_regs
     // Core, clk
     input  logic                              clk,
     input  logic                              rst_n,
+    input  logic                              rst_port_n,
     output wtt_cfg_t                          regs_all_cfg,
     output logic                              regs_tb_step_valid,
     output wtt_step_t                         regs_tb_step,
@@ -76,6 +77,7 @@ module wtt_regs
       .pslverr           (pslverr),
       .clk               (clk),
       .rst_n             (rst_n),
+      .rst_port_n        (rst_port_n),
       .apb_regs_req_valid(bus_access),
       .apb_regs_req_write(bus_write),
       .apb_regs_req_addr (bus_addr),

@@ -192,8 +192,8 @@ from single seeds, measured while other builds were loading the machine.
 - Two bit errors in one marker character can pass the next-word check and
   produce a record that mixes two exchanges (Interface Specification, section
   11.5). The round-trip bound or the step threshold keeps it from steering.
-- An APB access that starts within about six pclk cycles after the clk reset
-  ends can still complete with PSLVERR.
+- An APB access that starts at one of the first four pclk edges after `rst_n`
+  rises completes with PSLVERR (Interface Specification, section 4.3).
 - The message model takes 198 s of its five-minute limit on this machine.
 - `xchg_marker_seq_double_error` (seed 54) and `xchg_event_crossing_busy`
   (seed 67) fail and are listed in `dv/known_issues.list` with their
