@@ -107,7 +107,7 @@ ev_in               in   4      async      Event inputs
 
 The user transmit stream is continuous. Ordered sets are word aligned with
 K28.5 in lane 0, and lane 0 is the first character on the wire. The PCS
-receive side may present K28.5 in either lane.
+receive side can present K28.5 in either lane, and both are accepted.
 
 3 Build Parameters
 ==================
@@ -130,7 +130,7 @@ read as zero and ignore writes, and so do its bits in CTRL, ROLES, STATUS,
 PHASE and IRQ_STATUS. Port 1's role therefore reads as DISABLED when port 1
 is left out. The FEATURES register reports what is built.
 
-DdmtdLog2N may be 8 to 14. The helper clock supplied to ``dmtd_clk`` must
+DdmtdLog2N is 8 to 14. The helper clock supplied to ``dmtd_clk`` must
 match the built ratio (f_clk x N/(N+1)).
 
 4 Clocks and Resets
@@ -334,7 +334,7 @@ Quantity               Format
 Timestamp              {sec[47:0], ns[29:0], frac[15:0]}, ns below 10^9, frac in 2^-16 ns
 Subsecond              subsec = ns x 2^16 + frac, below LsbPerSec
 Epoch                  8 bits, incremented by every step, wraps 255 to 0
-Interval               Signed 64 bits in 2^-16 ns (range about +/-39 hours)
+Interval               Signed 64 bits in 2^-16 ns (range +/-2^47 ns, about +/-39.1 hours)
 Step amount            Signed sec[47:0] and signed subsec[46:0] (relative), or sec and subsec (absolute)
 Slew                   Signed rate[15:0] per cycle and signed total[31:0], 2^-16 ns
 Fine phase             14 bits, 1/16384 of a clk period (7.5 LSB of 2^-16 ns)
@@ -501,11 +501,11 @@ flags 0 and time sec = 1, ns = 500 000 000, frac = 0x8000.
    BC ED 80 00    data 5
    BC E7 DF C1    check
 
-The words of one message go out in consecutive fill slots, and user frames
-may come between them. No marker is inserted between the words of a
-message. A receiver drops a message with a missing or repeated word, a word
-out of order, a code error in any of its characters, or a bad CRC, and
-counts it (section 8.4).
+The words of one message go out in consecutive fill slots, and the user
+frames between them are whatever the user stream holds. No marker is
+inserted between the words of a message. A receiver drops a message with a
+missing or repeated word, a word out of order, a code error in any of its
+characters, or a bad CRC, and counts it (section 8.4).
 
 8 Link Framer
 =============
@@ -532,7 +532,7 @@ with a valid/ready handshake. Ready is low in the first cycle after
 before it is taken has no effect. The first slot used is the first IDLE
 word whose first half is presented on the user stream in the cycle in
 which the request is taken or later. A message takes the next nine IDLE
-words in order, skipping none, and user frames may lie between them. A
+words in order, skipping none, with any user frames between them. A
 marker or a message waits behind a frame of any length, because a frame
 contains no IDLE word. A marker holds the framer until its transmit stamp
 is given, and a message until its check word is placed.
@@ -699,7 +699,8 @@ edge per beat, and successive edges are at least 2W helper cycles apart.
 The beat period of a channel is the difference of successive tags modulo
 2^20. It is plausible when it is at least N/2, a previous edge exists, and
 the channel has not timed out in between. A channel times out (dead) after
-2^20 - N helper cycles without an edge, about 1.97 ms at either ratio, and
+2^20 - N helper cycles without an edge (1.94 ms at N = 16384, 1.97 ms at
+N = 1024), and
 is alive again at its next edge, whose period is not plausible.
 
 The beat phase of rx edge j is phi_j = (rx tag_j - latest local tag)
@@ -750,9 +751,13 @@ The frequency error is
 rounded toward zero, with its magnitude saturated at 2^31 - 1, as a signed
 32-bit value in 2^-40. This is the fractional frequency (f_rx - f_clk) /
 f_clk, so a positive y means the remote clock is faster and the local
-oscillator must speed up. The measurement works from about -1/(N + 1) to
-+1/(N + 1). With 5 ps of clock jitter the deglitcher holds to about
--50 ppm at N = 16384.
+oscillator must speed up. The beat period must be at least N/2 helper
+cycles and end before the timeout, so y is measured from
+(N/(2^20 - N) - 1)/(N + 1), exclusive, up to 1/(N + 1). This is
+-60.06 ppm to +61.03 ppm at N = 16384 and -974.7 ppm to +975.6 ppm at
+N = 1024. The lower limit is nominal, because the timeout counts from the
+deglitcher's edge report rather than from the tag. With 5 ps of clock
+jitter the deglitcher holds to about -50 ppm at N = 16384.
 
 9.4 Results on clk
 ------------------
@@ -872,7 +877,7 @@ framer event is released without a stamp and without a count.
 
 After an rx reset the merger marks its stamps coarse (rising capture,
 s = 0) for a holdoff of 65535 clk cycles (123 us) from the synchronized
-release. The rx clock may return at another phase, and the DDMTD needs up
+release. The rx clock can return at another phase, and the DDMTD needs up
 to a beat plus a window, the crossing and the division to clear
 phase_valid. For the same reason an event whose bitslip differs from that
 of the previous event taken since the merger's own reset is coarse itself
@@ -916,14 +921,14 @@ coarse) and the time value.
 ----------------
 
 A master port sends a SYNC every 2^S clk cycles, where S is SYNC_CFG (14 to
-24, 17 at reset, about four per millisecond). The SYNC timer is zero while
-the port is stopped and ticks whenever its low S bits are all ones, so the
-steady interval is exactly 2^S cycles. A tick makes a SYNC due. A due SYNC
-waits while the previous SYNC's FOLLOW_UP is still owed or another request
-is loaded, and further ticks are absorbed, so SYNCs are never doubled. The
-sequence number is a 16-bit counter that is 0 after ``rst_n`` and
-increments with every SYNC. It is kept across role changes and link
-losses.
+24, 17 at reset, which gives 245.76 us or about four per millisecond). The
+SYNC timer is zero while the port is stopped and ticks whenever its low S
+bits are all ones, so the steady interval is exactly 2^S cycles. A tick
+makes a SYNC due. A due SYNC waits while the previous SYNC's FOLLOW_UP is
+still owed or another request is loaded, and further ticks are absorbed, so
+SYNCs are never doubled. The sequence number is a 16-bit counter that is 0
+after ``rst_n`` and increments with every SYNC. It is kept across role
+changes and link losses.
 
 When the SYNC's transmit stamp returns, the port owes a FOLLOW_UP with the
 same sequence number, the value t1 = t_tx + tx_fixed, the stamp's epoch and
@@ -1113,20 +1118,21 @@ offset_sub  offset_exact - offset_sec x LsbPerSec                               
 
 The ratio r is (1 + alpha/2^32) / (2 + alpha/2^32) in Q0.64, rounded to
 nearest with halves up, and lies between 1/3 and 3/5. The product rtt x r
-is formed at its full 128 bits, because a 64-bit intermediate overflows for
-round trips above about 33 us. The delay is rounded to nearest with halves
-up.
+is formed at its full 128 bits, because a signed 64-bit product of rtt and
+2^32 + alpha would overflow from rtt = 2^31 LSB (32.77 us) at alpha = 0.
+The delay is rounded to nearest with halves up.
 
 offset_exact is the offset at unlimited width. offset_sec and offset_sub
 always hold it exactly as offset_sec x LsbPerSec + offset_sub with
 0 <= offset_sub < LsbPerSec, computed by an exact division of the full
-offset. offset_sec would wrap only for seconds differences within about
-2^18 s of 2^48 s. When offset_exact lies outside the signed 64-bit range,
-offset_wide is set and offset saturates at -2^63 or 2^63 - 1. The
-round-trip checks of section 11.5 apply to rtt, and a diff(t2, t1) outside
-the signed 64-bit range does not discard the exchange. The arithmetic unit
-latches its inputs when it starts and takes the same number of cycles
-(about 617) for every input.
+offset. offset_sec wraps only when floor(offset_exact / LsbPerSec) lies
+outside -2^48 to 2^48 - 1. That needs a seconds difference of t2 and t1
+within (rx_fixed + abs(delay)) / LsbPerSec + 1 s of 2^48 s or -2^48 s.
+When offset_exact lies outside the signed 64-bit range, offset_wide is set
+and offset saturates at -2^63 or 2^63 - 1. The round-trip checks of section
+11.5 apply to rtt, and a diff(t2, t1) outside the signed 64-bit range does
+not discard the exchange. The arithmetic unit latches its inputs when it
+starts and takes the same number of cycles (about 617) for every input.
 
 13 Servo
 ========
@@ -1404,7 +1410,7 @@ starts.
 ----------------
 
 The reset values of the servo registers lock the reference oscillator
-(50 ppm per 2^19 codes, about 104.86 units of 2^-40 per code) at the
+(50 ppm per 2^19 codes, 104.8576 units of 2^-40 per code) at the
 default interval S = 17 within the lock targets. The following table lists
 them. For another interval, software lowers both phase-loop shifts by
 17 - S (raising them when S is above 17).
