@@ -214,7 +214,7 @@ rst_n        ``ev_in``               An edge whose new level the first synchroni
 rst_n        APB                     An access that starts at R5 (PSLVERR from R1 to R4)
 rx_rst_n[p]  ``pcs_rx_*[p]``         The characters sampled at C3 of ``rx_clk[p]``
 dmtd_rst_n   none                    The samplers first take clk and ``rx_clk`` at C3 of ``dmtd_clk``
-presetn      APB                     An access that starts at P5, taken from an access waiting earlier
+presetn      APB                     An access that starts at P5, where one presented earlier starts
 ===========  ======================  ==================================================================
 
 A reset of ``rx_rst_n[p]``, ``dmtd_rst_n`` or ``presetn`` leaves the ports
@@ -224,8 +224,9 @@ refuses APB accesses, because the register storage is on clk, but leaves
 the receive ports running.
 
 While ``rst_n`` is asserted, and up to C5 after it, ``pcs_tx_data`` and
-``pcs_tx_k`` are zero. While it is asserted ``dac_load`` is low, ``pps_out`` is low and event
-inputs are ignored. A transmit request held by the framer is lost. After
+``pcs_tx_k`` are zero. While it is asserted ``dac_load`` and ``pps_out``
+are low and event inputs are ignored. A transmit request held by the
+framer is lost. After
 ``rst_n`` is released the core starts from time 0 in epoch 0, so a
 neighbour that was exchanging with it sees a round trip that is negative or
 above RTT_MAX and discards those exchanges (section 11.5).
