@@ -1073,8 +1073,8 @@ Only entries of the current epoch are dispatched. A step, link loss or
 role change after the dispatch still gives the record, with its own local
 epoch, and the servo drops it (section 13.1). Such records still reach the
 REC registers. When the arithmetic is idle, the record is published 621
-clk cycles after the cycle in which the last piece arrived, and further
-ready exchanges follow about every 620 cycles.
+clk cycles after the cycle in which the last piece arrived. Exchanges that
+are ready while the arithmetic is busy are published one every 620 cycles.
 
 A single bit error in a marker always shows as a code or disparity error
 by the next word's K28.5, so the acceptance rule of section 8.3 drops it.
@@ -1132,8 +1132,8 @@ within (rx_fixed + abs(delay)) / LsbPerSec + 1 s of 2^48 s or -2^48 s.
 When offset_exact lies outside the signed 64-bit range, offset_wide is set
 and offset saturates at -2^63 or 2^63 - 1. The round-trip checks of section
 11.5 apply to rtt, and a diff(t2, t1) outside the signed 64-bit range does
-not discard the exchange. The arithmetic unit latches its inputs when it
-starts and takes the same number of cycles (about 617) for every input.
+not discard the exchange. The arithmetic unit latches its inputs in its
+start cycle c and raises done in cycle c + 617 for every input.
 
 13 Servo
 ========
