@@ -194,6 +194,11 @@ from single seeds, measured while other builds were loading the machine.
   11.5). The round-trip bound or the step threshold keeps it from steering.
 - An APB access that starts at one of the first four pclk edges after `rst_n`
   rises completes with PSLVERR (Interface Specification, section 4.3).
+- The handshake wrapper resets both of its sides when either side's reset
+  asserts, and that assertion reaches the other side's logic without a
+  synchronizer. A clk reset that asserts within the setup window of a pclk
+  edge can therefore upset the APB state machine for that edge. Simulation
+  does not model it, and the wrapper has not been changed.
 - The message model takes 198 s of its five-minute limit on this machine.
 - `xchg_marker_seq_double_error` (seed 54) and `xchg_event_crossing_busy`
   (seed 67) fail and are listed in `dv/known_issues.list` with their
