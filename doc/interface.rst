@@ -774,9 +774,13 @@ freq_valid set.
 
 One update is made per 2^k rx beats. A beat lasts N / (1 + (N + 1) x y)
 helper cycles, which is N + 1 clk cycles at y = 0 (30.7 us at N = 16384 and
-1.92 us at N = 1024). The update follows the window's last edge after about
-W + 10 helper cycles, the crossing (about 6 clk cycles) and 140 clk cycles
-for the division.
+1.92 us at N = 1024). Let X be the helper edge at which the deglitcher
+opens its sampling window for the last rx edge of an averaging window (the
+cycle of its c0). The port hands its message to the crossing at helper edge X + W + 7. Let K1
+be the first clk edge after that. The message lands on clk at K3, and the
+results and the update pulse are set at K142, after 139 cycles of division
+and rounding. K1 carries the one-edge uncertainty of a synchronizer, and
+the figures hold at every supported N.
 
 The results also clear in these cases:
 
