@@ -59,6 +59,7 @@ include dv/dv.mk
 include dv/unit/unit.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/gl/gl.mk
 
 # The suite runs the unit benches first; a single TEST runs alone
 ifeq ($(TEST),)
