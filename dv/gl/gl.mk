@@ -60,7 +60,7 @@ GL_VL_BIN   := $(GL_VL_DIR)/Vwtt_tb_top
 GL_RENAMED  := $(GL_OUT)/wtt_core_netlist.v
 GL_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GL_LIBS     := $(wildcard $(GL_LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
-GL_LIB_V    := $(GL_OUT)/asap7_rvt_tt_cells.v
+GL_LIB_V    := $(GL_OUT)/wtt_core_flat.v
 
 GL_VFLAGS := --binary --timing --timescale 1fs/1fs -Wno-fatal -Wno-lint -Wno-style \
   -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module wtt_tb_top \
@@ -72,20 +72,23 @@ $(GL_RENAMED): $(GL_NETLIST) | gl-check-inputs
 	sed 's/^module wtt_core *(/module wtt_core_netlist(/' $(GL_NETLIST) > $@
 	@grep -q "^module wtt_core_netlist(" $@ || { echo "gl: rename of the netlist top failed" >&2; exit 1; }
 
-# Verilator takes the cell functions of the TT Liberty files, because the
-# Verilog cell models' timing-check logic around each of the 25,000 flops ran
-# verilation past 6 GB
-$(GL_LIB_V): $(GL_LIBS) | gl-check-inputs
+# Verilator takes the netlist with its cells flattened onto the cell functions
+# of the TT Liberty files, and its units kept. With the Verilog cell models,
+# whose timing-check logic surrounds each of the 25,000 flops, verilation ran
+# past 6 GB.
+$(GL_LIB_V): $(GL_RENAMED) $(GL_LIBS) | gl-check-inputs
 	@test $(words $(GL_LIBS)) -eq 5 || { echo "gl: expected 5 RVT TT Liberty files in $(GL_LIB_DIR)" >&2; exit 1; }
 	@mkdir -p $(GL_OUT)
-	TMPDIR=/tmp yosys -q -p "read_liberty -ignore_miss_func $(GL_LIBS); write_verilog -noattr $@"
+	TMPDIR=/tmp yosys -q -l $(GL_OUT)/flatten.log -p "read_liberty -ignore_miss_func $(GL_LIBS); \
+	  read_verilog $(GL_RENAMED); hierarchy -check -top wtt_core_netlist; flatten; opt_clean -purge; \
+	  select -assert-none t:*_ASAP7_75t_R; write_verilog -noattr $@"
 
 gl-build: $(GL_VL_BIN)
 
-$(GL_VL_BIN): $(GL_RENAMED) $(GL_LIB_V) $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) $(DV_INCS)
+$(GL_VL_BIN): $(GL_LIB_V) $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) $(DV_INCS)
 	@mkdir -p $(GL_VL_DIR)
 	@start=$$(date +%s); \
-	/usr/bin/time -v verilator $(GL_VFLAGS) -Mdir $(GL_VL_DIR) rtl/wtt_pkg.sv $(GL_LIB_V) $(GL_CELL_DIR)/empty.v $(GL_RENAMED) \
+	/usr/bin/time -v verilator $(GL_VFLAGS) -Mdir $(GL_VL_DIR) rtl/wtt_pkg.sv $(GL_LIB_V) \
 	  $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) > $(GL_VL_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GL_VL_DIR)/build.log; exit 1; }; \
 	echo "gl-build: $$(( $$(date +%s) - start )) s, peak $$(awk '/Maximum resident/ {print $$6}' $(GL_VL_DIR)/build.log) kB"
