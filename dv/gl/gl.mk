@@ -60,10 +60,10 @@ GL_VL_BIN   := $(GL_VL_DIR)/Vwtt_tb_top
 GL_RENAMED  := $(GL_OUT)/wtt_core_netlist.v
 GL_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GL_LIBS     := $(wildcard $(GL_LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
-GL_LIB_V    := $(GL_OUT)/wtt_core_flat.v
+GL_FLAT     := $(GL_OUT)/wtt_core_flat.v
 
 GL_VFLAGS := --binary --timing --timescale 1fs/1fs -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-SPECIFYIGN --x-assign unique --x-initial unique --top-module wtt_tb_top \
+  --x-assign unique --x-initial unique --top-module wtt_tb_top \
   -GLog2N=$(GL_LOG2N) -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(GL_JOBS) -CFLAGS $(GL_COPT)
 
 # The netlist's top is renamed so that the shell can take its name
@@ -76,7 +76,7 @@ $(GL_RENAMED): $(GL_NETLIST) | gl-check-inputs
 # of the TT Liberty files, and its units kept. With the Verilog cell models,
 # whose timing-check logic surrounds each of the 25,000 flops, verilation ran
 # past 6 GB.
-$(GL_LIB_V): $(GL_RENAMED) $(GL_LIBS) | gl-check-inputs
+$(GL_FLAT): $(GL_RENAMED) $(GL_LIBS) | gl-check-inputs
 	@test $(words $(GL_LIBS)) -eq 5 || { echo "gl: expected 5 RVT TT Liberty files in $(GL_LIB_DIR)" >&2; exit 1; }
 	@mkdir -p $(GL_OUT)
 	TMPDIR=/tmp yosys -q -l $(GL_OUT)/flatten.log -p "read_liberty -ignore_miss_func $(GL_LIBS); \
@@ -85,15 +85,15 @@ $(GL_LIB_V): $(GL_RENAMED) $(GL_LIBS) | gl-check-inputs
 
 gl-build: $(GL_VL_BIN)
 
-$(GL_VL_BIN): $(GL_LIB_V) $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) $(DV_INCS)
+$(GL_VL_BIN): $(GL_FLAT) $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) $(DV_INCS)
 	@mkdir -p $(GL_VL_DIR)
 	@start=$$(date +%s); \
-	/usr/bin/time -v verilator $(GL_VFLAGS) -Mdir $(GL_VL_DIR) rtl/wtt_pkg.sv $(GL_LIB_V) \
+	/usr/bin/time -v verilator $(GL_VFLAGS) -Mdir $(GL_VL_DIR) rtl/wtt_pkg.sv $(GL_FLAT) \
 	  $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) > $(GL_VL_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GL_VL_DIR)/build.log; exit 1; }; \
 	echo "gl-build: $$(( $$(date +%s) - start )) s, peak $$(awk '/Maximum resident/ {print $$6}' $(GL_VL_DIR)/build.log) kB"
 
-gl-test: $(GL_VL_BIN)
+gl-test: gl-check-inputs $(GL_VL_BIN)
 	@mkdir -p $(GL_OUT)/logs
 	@set -o pipefail; log=$(GL_OUT)/logs/$(GL_TEST)_$(GL_SEED).log; \
 	/usr/bin/time -v $(GL_VL_BIN) +TEST=$(GL_TEST) +SEED=$(GL_SEED) +verilator+seed+$(GL_SEED) \
