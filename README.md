@@ -116,7 +116,7 @@ rumur and the OpenROAD flow for ASAP7.
 | `make test LOG2N=14`                | The suite at the full DDMTD ratio (CI uses 10)                                     |
 | `make unit`                         | Unit benches of the arithmetic, the DDMTD with the merger, and the servo           |
 | `make formal`                       | SymbiYosys proofs of the handshake, event FIFO, exchange table and time base       |
-| `make coverage`                     | Line and branch coverage of the RTL over the suite and unit benches (outside CI)   |
+| `make coverage`                     | `make test` once on coverage builds, then line, branch and cover-point coverage    |
 | `make mutants`                      | Runs the mutant table, or the rows named by `MUTANTS=M01,M02`                      |
 | `make speed`                        | Simulation speed of the two-node bench                                             |
 | `make model`                        | Murphi model checks of the exchange protocol (outside CI)                          |
@@ -141,6 +141,36 @@ reference model), real time (timeouts, merger latency and the quiet period
 after reset are free events with guards), link depths beyond two words and
 a master queue beyond one entry (larger sizes ran past five minutes), the
 second port, and the message CRC.
+
+## Coverage
+
+`make coverage` is the CI step for the tests. It builds the bench of
+`make test` once more with `--coverage-line --coverage-user` and the cover
+points of `dv/coverage/wtt_cov_points.sv`, keeping its assertions, random
+initial state and parameters. It builds the unit benches with
+`--coverage-line`, runs them and the suite of `dv/tests.list` once, and
+prints the verdict lines of `make test`. It fails on a test failure that is
+not in `dv/known_issues.list`, and on a coverage figure below 90 %.
+
+Only passing runs are merged. A passing run without a readable data file, a
+data line that does not parse, and an RTL line count that differs from
+`verilator_coverage --write-info` each fail the report. Figures cover
+`rtl/` without `rtl/sva/`, in the default build, with every instance of a
+source line merged. They are defined as follows:
+
+| Figure | Counted items | Hit when |
+|--------|---------------|----------|
+| Lines | source lines carrying a Verilator line or branch point (the lcov `DA` lines) | a point on the line was reached |
+| Branches | every arm of an `if` or `else if` chain (including the arm with no `else`), every `case` item and both arms of `?:` | the arm was taken |
+
+A `case` without `default` has no point for the value that matches no item,
+and conditions inside an expression are not counted. Each exclusion in
+`dv/coverage/exclusions.txt` names a line by its text, the point kinds left
+out and the reason. The report fails if an excluded point is reached or an
+exclusion matches no point. Cover points are reported with their hit
+counts from the data file, because `get_coverage()` returns 0 under
+Verilator. A cover point that is never hit is listed but does not fail the
+step.
 
 ## Measured results
 
