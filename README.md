@@ -202,9 +202,11 @@ from single seeds, measured while other builds were loading the machine.
 
 - The 2,000-exchange steady-state measurement runs in CI beside the suite and
   takes most of the CI time (about 47 minutes on a loaded machine).
-- Coverage (`make coverage`) is not part of the per-landing CI because it
-  doubles the simulation time. Its figures above come from one run of the
-  suite and the unit benches.
+- The coverage figures in the table come from one earlier run, which
+  counted the first line of each point instead of its lines and also merged
+  failing runs. The suite has not yet run in full through the current
+  `make coverage`, so its figures, wall time and the cost of coverage on
+  simulation speed are not yet measured.
 - Of the 30 mutants in `dv/mutants/mutants.tsv`, the 20 whose catching test
   is a top-level test have not been run, because each needs its own two-node
   build. CI runs the 10 caught by the unit benches.
