@@ -33,9 +33,15 @@ DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
   $(DV_DIR)/tests/wtt_tests_extra.svh $(DV_DIR)/tests/wtt_tests_xchg.svh \
   $(DV_DIR)/tests/wtt_tests_reset.svh $(DV_DIR)/tests/wtt_tests_fault.svh
 
+# One C++ file per Verilator output file, never grouped, so that a compiler
+# cache recompiles only the files that an RTL change touches
 DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
   --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) $(addprefix -G,$(DV_PARAMS)) \
-  -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT)
+  -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT) --output-groups 0
+
+# Compiler cache, used when installed; OBJCACHE= turns it off
+OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
+export OBJCACHE
 
 # Every flop starts at a random value drawn from the run's seed;
 # +verilator+rand+reset+0 starts them at zero
@@ -65,3 +71,4 @@ speed: $(DV_BIN)
 	  $(DV_DIR)/known_issues.list 1 "$(DV_RUN_ARGS)"
 	@awk '/^SPEED cycles/ {c=$$3} /^WALL/ {w=$$2} END {if (w > 0) printf "%d local-clock cycles in %.1f s: %.0f cycles/s\n", c, w, c / w}' \
 	  $(DV_LOG_DIR)/speed_$(SEED).log
+
