@@ -7,9 +7,17 @@ BUILD       ?= build
 LOG2N       ?= 10
 SEED        ?= 1
 TEST        ?=
+# Plusargs of a single TEST, for example +SS_EXCHANGES=200
+TEST_ARGS   ?=
 DV_RTL_F    ?= rtl/wtt.f rtl/wtt_sva.f formal/wtt_props.f
 DV_JOBS     ?= $(shell nproc)
 DV_COPT     ?= -O2
+# Full-ratio steady state at the default sync interval, outside CI. The count
+# fills about two hours at the 3,131 cycles/s that make speed measured on this
+# machine under a load of about 18: 7,200 s x 3,131 = 22.5 M cycles, less about
+# 10 M cycles for link-up, lock and settling, over 2^17 cycles per exchange.
+STEADY_FULL_SEED      ?= 44
+STEADY_FULL_EXCHANGES ?= 95
 # Parameter overrides of the bench top, for example Port1En=0 PpsEn=0
 DV_PARAMS   ?=
 DV_BIN_DIR  := $(BUILD)/dv_n$(LOG2N)
@@ -39,7 +47,7 @@ DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
   --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) $(addprefix -G,$(DV_PARAMS)) \
   -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT) --output-groups 0
 
-# Compiler cache, used when installed; OBJCACHE= turns it off
+# Compiler cache, used when installed (OBJCACHE= turns it off)
 OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
 export OBJCACHE
 
@@ -47,7 +55,7 @@ export OBJCACHE
 # +verilator+rand+reset+0 starts them at zero
 DV_RUN_ARGS ?= +verilator+rand+reset+2 +CSV_DIR=$(DV_LOG_DIR)
 
-.PHONY: dv-build test speed
+.PHONY: dv-build test speed steady-full
 
 dv-build: $(DV_BIN)
 
@@ -62,7 +70,7 @@ test: $(DV_BIN)
 	  $(DV_DIR)/known_issues.list $(DV_JOBS) "$(DV_RUN_ARGS)"
 else
 test: $(DV_BIN)
-	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) "$(TEST) $(SEED)" \
+	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) "$(TEST) $(SEED) $(TEST_ARGS)" \
 	  $(DV_DIR)/known_issues.list 1 "$(DV_RUN_ARGS)"
 endif
 
@@ -72,3 +80,6 @@ speed: $(DV_BIN)
 	@awk '/^SPEED cycles/ {c=$$3} /^WALL/ {w=$$2} END {if (w > 0) printf "%d local-clock cycles in %.1f s: %.0f cycles/s\n", c, w, c / w}' \
 	  $(DV_LOG_DIR)/speed_$(SEED).log
 
+steady-full:
+	@$(MAKE) --no-print-directory test LOG2N=14 TEST=steady_state SEED=$(STEADY_FULL_SEED) \
+	  TEST_ARGS="+SS_EXCHANGES=$(STEADY_FULL_EXCHANGES) +SS_SYNC_LOG2=17"
