@@ -12,10 +12,11 @@ module wtt_truetime_mon
 
   localparam int unsigned Depth = 1 << 18;
 
-  longint     edge_fs   [Depth];
-  wtt_stamp_t edge_stamp[Depth];
-  longint     count;
-  longint     pending_fs;
+  longint       edge_fs    [Depth];
+  wide_t        edge_lsb   [Depth];
+  logic   [7:0] edge_epoch [Depth];
+  longint       count;
+  longint       pending_fs;
 
   initial begin
     count      = 0;
@@ -25,23 +26,14 @@ module wtt_truetime_mon
   // Edge m is stamped at its rising edge, its value T(m) read mid-cycle
   always @(posedge clk) pending_fs = longint'($time);
 
-  // The value is kept as sampled and turned into LSBs only when it is looked up,
-  // because the wide multiply on every edge costs more than the lookups
   always @(negedge clk) begin
     int unsigned i;
     i             = 32'(count % Depth);
     edge_fs[i]    = pending_fs;
-    edge_stamp[i] = now;
+    edge_lsb[i]   = to_lsb(now.value);
+    edge_epoch[i] = now.epoch;
     count         = count + 1;
   end
-
-  function automatic wide_t edge_lsb(longint m);
-    return to_lsb(edge_stamp[m%Depth].value);
-  endfunction
-
-  function automatic logic [7:0] edge_epoch(longint m);
-    return edge_stamp[m%Depth].epoch;
-  endfunction
 
   // Latest edge at or before t_fs, by absolute edge count
   function automatic longint find_edge(longint t_fs);
@@ -71,7 +63,7 @@ module wtt_truetime_mon
     if (m + 1 < count) period = edge_fs[(m+1)%Depth] - edge_fs[m%Depth];
     else if (m > 0) period = edge_fs[m%Depth] - edge_fs[(m-1)%Depth];
     else period = 1875000;
-    base = edge_lsb(m);
+    base = edge_lsb[m%Depth];
     frac = real'(t_fs - edge_fs[m%Depth]) / real'(period) * real'(PeriodLsb);
     return 1'b1;
   endfunction
@@ -84,17 +76,17 @@ module wtt_truetime_mon
     longint k;
     if (!true_at(t_fs, base, frac)) return 1'b0;
     m = find_edge(t_fs);
-    if (edge_epoch(m) == epoch) return 1'b1;
+    if (edge_epoch[m%Depth] == epoch) return 1'b1;
     for (k = m + 1; k < count && k <= m + 256; k++) begin
-      if (edge_epoch(k) == epoch) begin
-        base = edge_lsb(k);
+      if (edge_epoch[k%Depth] == epoch) begin
+        base = edge_lsb[k%Depth];
         frac = -real'(edge_fs[k%Depth] - t_fs) / 1875000.0 * real'(PeriodLsb);
         return 1'b1;
       end
     end
     for (k = m - 1; k >= 0 && k >= m - 256 && k >= count - Depth; k--) begin
-      if (edge_epoch(k) == epoch) begin
-        base = edge_lsb(k);
+      if (edge_epoch[k%Depth] == epoch) begin
+        base = edge_lsb[k%Depth];
         frac = real'(t_fs - edge_fs[k%Depth]) / 1875000.0 * real'(PeriodLsb);
         return 1'b1;
       end
@@ -108,8 +100,8 @@ module wtt_truetime_mon
     m = find_edge(t_fs);
     stamp = '0;
     if (m < 0 || edge_fs[m%Depth] != t_fs) return 1'b0;
-    stamp.value = from_lsb(edge_lsb(m));
-    stamp.epoch = edge_epoch(m);
+    stamp.value = from_lsb(edge_lsb[m%Depth]);
+    stamp.epoch = edge_epoch[m%Depth];
     return 1'b1;
   endfunction
 
