@@ -119,8 +119,32 @@ rumur and the OpenROAD flow for ASAP7.
 | `make coverage`                     | Line and branch coverage of the RTL over the suite and unit benches (outside CI)   |
 | `make mutants`                      | Runs the mutant table, or the rows named by `MUTANTS=M01,M02`                      |
 | `make speed`                        | Simulation speed of the two-node bench                                             |
+| `make steady-full`                  | Steady state at the full ratio and the default sync interval (outside CI)          |
 | `make model`                        | Murphi model checks of the exchange protocol (outside CI)                          |
 | `make synth`                        | Synthesis and timing of the full design on ASAP7                                   |
+
+## Bench builds
+
+The two-node bench is built once per DDMTD ratio, in `build/dv_n10` or
+`build/dv_n14`. Verilator writes one C++ file per output file
+(`--output-groups 0`), and `dv/dv.mk` compiles them through ccache whenever
+ccache is installed (`OBJCACHE=` turns it off). Build jobs default to the
+number of cores (`DV_JOBS`). The compile lines hold only relative paths, so
+with `CCACHE_NOHASHDIR=1` one cache serves every copy of the repository. A
+copy with one RTL line changed, such as a mutant under `build/mutants`, is
+verilated again in full but recompiles only the C++ files whose code
+changed. For a one-line change in `rtl/wtt_xchg_slave.sv`, 4 of the 42
+generated C++ files changed (2.6 MB of 77 MB), no header changed, and the
+precompiled headers and unchanged files were taken from the cache.
+
+Verilator inlines every task of the APB model at each call in the tests,
+so the test code makes up about 64 MB of the 75 MB of generated C++ and
+most of a clean build.
+
+`make steady-full` runs the steady-state measurement at the full ratio
+(`LOG2N=14`) and the default sync interval of 2^17 cycles. The number of
+exchanges (`STEADY_FULL_EXCHANGES`) is chosen to fit about two hours at the
+bench speed given below.
 
 ## Protocol models
 
@@ -160,7 +184,9 @@ from single seeds, measured while other builds were loading the machine.
 | Delay and offset against the reference model | one LSB | exact on every exchange | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
 | Arrival error over a phase sweep across the wrap | | 5.3 ps worst | `make test TEST=phase_sweep SEED=4` |
-| Bench speed, two nodes | | about 12,000 local-clock cycles/s | `make speed` |
+| Bench speed, two nodes | | about 12,000 local-clock cycles/s, 3,131 at a load average of 18 | `make speed` |
+| Clean bench build, two jobs, grouped C++ files | | 51 min at a load average of 6 to 30 | `make dv-build DV_JOBS=2` |
+| Rebuild of a copy with one RTL line changed: verilation, then compile of the 4 changed files | | 297 s, then 21 s, at a load average of 19 (link not timed) | `make dv-build` in the copy |
 | Line / branch coverage of the RTL | 90 % / 90 % | 95.8 % / 93.9 % | `make coverage` |
 | Formal proofs (handshake, event FIFO, exchange table, time base) | | 4 of 4 unbounded | `make formal` |
 | Mutants with unit-bench tests | | 10 of 10 killed | `make mutants MUTANTS=M08,M12,M13,M14,M19,M20,M23,M24,M28,M30` |
@@ -171,7 +197,25 @@ from single seeds, measured while other builds were loading the machine.
 ## Known issues
 
 - The 2,000-exchange steady-state measurement runs in CI beside the suite and
-  takes most of the CI time (about 47 minutes on a loaded machine).
+  takes most of the CI time (about 47 minutes on a loaded machine). A
+  profile of `make speed` puts about 60 % of the run time in Verilator's own
+  work for every time step: sampling about 1,900 values for the assertions,
+  evaluating the triggers and the active region, and resuming the timed
+  processes. The evaluation of the two cores takes about 24 % and the bench
+  models about 6 %. Jitter puts every edge of the four clocks of each node in
+  its own time step (about 13 per local-clock cycle), so the bench speed is
+  bound by the number of time steps rather than by the models.
+- The clean build with ungrouped files was stopped after 29 minutes on the
+  loaded machine, so its time is not known. Its longest steps are the four
+  files of test code of about 14 MB each, which may make a clean build on
+  an idle eight-core machine slower than with eight grouped files. The
+  rebuild figures above come from a copy compiled file by file against the
+  cache, and the full `make dv-build` and `make test` route of a mutant
+  copy has not been timed end to end.
+- `make steady-full` has not been run. Its phase-lock wait in the
+  steady-state test is fixed at 330 intervals of 2^14 cycles, about 41
+  exchanges at the 2^17 interval, so the run can fail its lock check before
+  it measures.
 - Coverage (`make coverage`) is not part of the per-landing CI because it
   doubles the simulation time. Its figures above come from one run of the
   suite and the unit benches.
