@@ -8,6 +8,8 @@
 
   localparam longint SysCyclesPerMs = 533_333;
   localparam longint SysIntervalCycles = 16_384;
+  // Sync interval of the running test, which steady_state can lengthen
+  longint            sys_interval_cycles = SysIntervalCycles;
   localparam longint SysStepThresh = 64'd1_048_576;
   localparam longint SysFiber10kmFs = 64'd49_000_000_000;
   localparam real    SysFsPerLsb = 1.0e6 / 65536.0;
@@ -313,7 +315,7 @@
   endfunction
 
   function automatic real sys_intervals(longint fs);
-    return real'(fs) / (real'(SysIntervalCycles) * real'(PeriodFs));
+    return real'(fs) / (real'(sys_interval_cycles) * real'(PeriodFs));
   endfunction
 
   task automatic sys_status(output logic [31:0] status);
@@ -341,7 +343,7 @@
     if (fl_ms > 2.0) fail($sformatf("%s: FREQ_LOCK %.3f ms after link-up", label, fl_ms));
     sys_status(status);
     if (!status[6] && sys_st.freq_lock) fail($sformatf("%s: STATUS misses FREQ_LOCK", label));
-    sys_wait(1, 330 * SysIntervalCycles, got);
+    sys_wait(1, 330 * sys_interval_cycles, got);
     if (!got) begin
       fail($sformatf("%s: no PHASE_LOCK within 330 sync intervals of FREQ_LOCK", label));
       return;
@@ -362,7 +364,7 @@
     longint      start;
     int unsigned falls;
     start = longint'($time);
-    sys_wait(1, 330 * SysIntervalCycles, got);
+    sys_wait(1, 330 * sys_interval_cycles, got);
     if (!got) fail($sformatf("%s: no relock within 330 sync intervals", label));
     else $display("%s: PHASE_LOCK again after %.1f sync intervals", label,
                   sys_intervals(longint'($time) - start));
@@ -512,13 +514,14 @@
     int unsigned steps;
     if (!$value$plusargs("SS_EXCHANGES=%d", count)) count = 2000;
     if (!$value$plusargs("SS_SYNC_LOG2=%d", s)) s = 14;
-    watchdog_cycles = 25 * SysCyclesPerMs + (longint'(count) + 20) * (longint'(1) << s) * 11 / 10;
+    watchdog_cycles = 25 * SysCyclesPerMs + (longint'(count) + 350) * (longint'(1) << s) * 11 / 10;
     sys_csv_open();
     sys_loop_up(0, 3.0, 1'b1);
     if (s != 14) begin
       u_m.u_apb.wr(RegSyncCfg, s);
       u_s.u_apb.wr(RegSyncCfg, s);
       sys_servo_config(s);
+      sys_interval_cycles = longint'(1) << s;
     end
     sys_acquire("steady state", ok);
     if (!ok) return;
@@ -759,7 +762,7 @@
     if (!got) fail("error back inside the range: word stays on the rail");
     else $display("rail left after %.1f sync intervals, word %h, offset %.1f ps", sys_intervals(
         longint'($time) - sys_freq_lock_first_fs), u_s.dac_word, sys_true_offset_ps());
-    sys_wait(1, 330 * SysIntervalCycles, got);
+    sys_wait(1, 330 * sys_interval_cycles, got);
     if (!got) fail("error back inside the range: no PHASE_LOCK within 330 intervals");
     sys_status(status);
     if (status[10:9] != 2'b00) fail($sformatf("rail status still set: %h", status));
