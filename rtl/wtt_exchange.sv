@@ -43,12 +43,15 @@ module wtt_exchange
   // Roles
   // ===========================================================================
 
-  wtt_role_e [NumPorts-1:0] role;
-  wtt_role_e [NumPorts-1:0] role_q;
-  logic                     slave_present;
-  port_t                    slave_port;
-  logic                     slave_present_q;
+  wtt_role_e [NumPorts-1:0] role_in;
+  logic                     slave_present_in;
+  port_t                    slave_port_in;
+  wtt_role_e [NumPorts-1:0] role_now_q;
+  logic                     slave_present_now_q;
+  port_t                    slave_port_now_q;
   port_t                    slave_port_q;
+  logic      [NumPorts-1:0] master_role_q;
+  logic                     slave_role_run_q;
   logic                     slave_run;
   port_t                    slave_req_port_q;
   logic                     slave_req_valid;
@@ -56,32 +59,44 @@ module wtt_exchange
 
   // With both ports set to SLAVE, the lower port is served.
   always_comb begin
-    slave_present = 1'b0;
-    slave_port    = '0;
+    slave_present_in = 1'b0;
+    slave_port_in    = '0;
     for (int p = NumPorts - 1; p >= 0; p--) begin
-      role[p] = wtt_role_e'(regs_xchg_roles[2*p+:2]);
-      if (role[p] == ROLE_SLAVE) begin
-        slave_present = 1'b1;
-        slave_port    = port_t'(p);
+      role_in[p] = wtt_role_e'(regs_xchg_roles[2*p+:2]);
+      if (role_in[p] == ROLE_SLAVE) begin
+        slave_present_in = 1'b1;
+        slave_port_in    = port_t'(p);
       end
     end
   end
 
+  // The engine acts on the roles one cycle late, and the role part of each
+  // run gate is decided a cycle ahead, because the gates fan out into the
+  // table and its counts. Every part of the engine sees the same delayed
+  // roles, so a change is handled and counted as a whole.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      role_q          <= {NumPorts{ROLE_DISABLED}};
-      slave_present_q <= 1'b0;
-      slave_port_q    <= '0;
+      role_now_q          <= {NumPorts{ROLE_DISABLED}};
+      slave_present_now_q <= 1'b0;
+      slave_port_now_q    <= '0;
+      slave_port_q        <= '0;
+      master_role_q       <= '0;
+      slave_role_run_q    <= 1'b0;
     end else begin
-      role_q          <= role;
-      slave_present_q <= slave_present;
-      slave_port_q    <= slave_port;
+      role_now_q          <= role_in;
+      slave_present_now_q <= slave_present_in;
+      slave_port_now_q    <= slave_port_in;
+      slave_port_q        <= slave_port_now_q;
+      for (int p = 0; p < NumPorts; p++) begin
+        master_role_q[p] <= (role_in[p] == ROLE_MASTER) && (role_now_q[p] == ROLE_MASTER);
+      end
+      slave_role_run_q <= slave_present_in && slave_present_now_q &&
+                          (slave_port_in == slave_port_now_q);
     end
   end
 
   // A role change stops the port for at least one cycle, so its state is freed.
-  assign slave_run   = slave_present && slave_present_q && (slave_port == slave_port_q) &&
-                       framer_xchg_link_up[slave_port_q];
+  assign slave_run = slave_role_run_q && framer_xchg_link_up[slave_port_q];
 
   // ===========================================================================
   // Master sequencers
@@ -90,16 +105,12 @@ module wtt_exchange
   logic        [NumPorts-1:0]                    master_run;
   logic        [NumPorts-1:0]                    master_req_valid;
   wtt_tx_req_t [NumPorts-1:0]                    master_req;
-  logic        [NumPorts-1:0]                    master_role;
   logic        [NumPorts-1:0]                    master_tx_free;
   logic        [NumPorts-1:0][CountNumWidth-1:0] master_resp_drop;
   logic        [NumPorts-1:0]                    master_unknown_seq;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_master
-    assign master_run[p] = (role[p] == ROLE_MASTER) && (role_q[p] == ROLE_MASTER) &&
-                           framer_xchg_link_up[p];
-
-    assign master_role[p] = (role[p] == ROLE_MASTER) && (role_q[p] == ROLE_MASTER);
+    assign master_run[p] = master_role_q[p] && framer_xchg_link_up[p];
     assign master_tx_free[p] = !(slave_req_valid && (slave_req_port_q == port_t'(p)));
 
     wtt_xchg_master #(
@@ -107,7 +118,7 @@ module wtt_exchange
     ) u_master (
         .clk                      (clk),
         .rst_n                    (rst_n),
-        .top_master_role          (master_role[p]),
+        .top_master_role          (master_role_q[p]),
         .top_master_run           (master_run[p]),
         .top_master_tx_free       (master_tx_free[p]),
         .regs_master_sync_log2    (regs_xchg_sync_log2),
@@ -395,6 +406,7 @@ module wtt_exchange
     logic                     slave_here;
     logic                     calc_here;
     logic [CountNumWidth-1:0] slave_unknown_seq_here;
+    logic [CountNumWidth-1:0] port_unknown_seq_here;
     logic [CountNumWidth-1:0] slave_timeout_here;
     logic [CountNumWidth-1:0] slave_epoch_bad_here;
     logic [CountNumWidth-1:0] slave_slot_reuse_here;
@@ -407,9 +419,9 @@ module wtt_exchange
     assign slave_here = slave_port_q == port_t'(p);
     assign calc_here = calc_port_q == port_t'(p);
 
-    assign slave_unknown_seq_here = (slave_here ? slave_unknown_seq : '0) +
-                                    CountNumWidth'(master_unknown_seq[p]) +
-                                    CountNumWidth'(foreign_request[p]);
+    assign slave_unknown_seq_here = slave_here ? slave_unknown_seq : '0;
+    assign port_unknown_seq_here = CountNumWidth'(master_unknown_seq[p]) +
+                                   CountNumWidth'(foreign_request[p]);
     assign slave_timeout_here = slave_here ? slave_timeout : '0;
     assign slave_epoch_bad_here = slave_here ? slave_epoch_bad : '0;
     assign slave_slot_reuse_here = slave_here ? slave_slot_reuse : '0;
@@ -423,17 +435,18 @@ module wtt_exchange
     wtt_xchg_count #(
         .CountNumWidth(CountNumWidth)
     ) u_count (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .xchg_count_unknown_seq(slave_unknown_seq_here),
-        .xchg_count_timeout    (slave_timeout_here),
-        .xchg_count_epoch_bad  (slave_epoch_bad_here),
-        .xchg_count_rtt_bad    (rtt_bad_here),
-        .xchg_count_slot_reuse (slave_slot_reuse_here),
-        .xchg_count_freed      (freed_here),
-        .xchg_count_resp_drop  (resp_drop_here),
-        .xchg_count_exchange_ok(exchange_ok_here),
-        .count_regs_pulse      (xchg_regs_count[p])
+        .clk                        (clk),
+        .rst_n                      (rst_n),
+        .xchg_count_unknown_seq     (slave_unknown_seq_here),
+        .xchg_count_port_unknown_seq(port_unknown_seq_here),
+        .xchg_count_timeout         (slave_timeout_here),
+        .xchg_count_epoch_bad       (slave_epoch_bad_here),
+        .xchg_count_rtt_bad         (rtt_bad_here),
+        .xchg_count_slot_reuse      (slave_slot_reuse_here),
+        .xchg_count_freed           (freed_here),
+        .xchg_count_resp_drop       (resp_drop_here),
+        .xchg_count_exchange_ok     (exchange_ok_here),
+        .count_regs_pulse           (xchg_regs_count[p])
     );
   end
 

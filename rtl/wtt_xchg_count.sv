@@ -10,6 +10,7 @@ module wtt_xchg_count
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic            [CountNumWidth-1:0] xchg_count_unknown_seq,
+    input  logic            [CountNumWidth-1:0] xchg_count_port_unknown_seq,
     input  logic            [CountNumWidth-1:0] xchg_count_timeout,
     input  logic            [CountNumWidth-1:0] xchg_count_epoch_bad,
     input  logic            [CountNumWidth-1:0] xchg_count_rtt_bad,
@@ -21,15 +22,17 @@ module wtt_xchg_count
 );
 
   localparam int unsigned NumCounts = 8;
+  localparam int unsigned IndexUnknownSeq = 7;
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned TotalWidth = PendingWidth + 1;
 
   localparam logic [TotalWidth-1:0] PendingMax = TotalWidth'({PendingWidth{1'b1}});
 
-  logic [NumCounts-1:0][CountNumWidth-1:0] events;
-  logic [NumCounts-1:0][CountNumWidth-1:0] events_q;
-  logic [NumCounts-1:0][ PendingWidth-1:0] pending_q;
-  logic [NumCounts-1:0]                    pulse_q;
+  logic [    NumCounts-1:0][CountNumWidth-1:0] events;
+  logic [    NumCounts-1:0][CountNumWidth-1:0] events_q;
+  logic [CountNumWidth-1:0]                    port_unknown_seq_q;
+  logic [    NumCounts-1:0][ PendingWidth-1:0] pending_q;
+  logic [    NumCounts-1:0]                    pulse_q;
 
   assign events = {
     xchg_count_unknown_seq,
@@ -43,20 +46,26 @@ module wtt_xchg_count
   };
 
   // Events are registered first, because they come from deep table logic.
+  // The port's own unknown_seq events are added to the table's only behind
+  // the register, to keep an adder off the table paths.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      events_q <= '0;
+      events_q           <= '0;
+      port_unknown_seq_q <= '0;
     end else begin
-      events_q <= events;
+      events_q           <= events;
+      port_unknown_seq_q <= xchg_count_port_unknown_seq;
     end
   end
 
   // Events beyond one per cycle wait here and leave one per cycle.
   for (genvar i = 0; i < NumCounts; i++) begin : g_count
+    logic [TotalWidth-1:0] extra;
     logic [TotalWidth-1:0] total;
     logic [TotalWidth-1:0] remaining;
 
-    assign total     = TotalWidth'(pending_q[i]) + TotalWidth'(events_q[i]);
+    assign extra     = (i == IndexUnknownSeq) ? TotalWidth'(port_unknown_seq_q) : '0;
+    assign total     = TotalWidth'(pending_q[i]) + TotalWidth'(events_q[i]) + extra;
     assign remaining = (total == '0) ? '0 : total - 1'b1;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -73,7 +82,7 @@ module wtt_xchg_count
 
   always_comb begin
     count_regs_pulse             = '0;
-    count_regs_pulse.unknown_seq = pulse_q[7];
+    count_regs_pulse.unknown_seq = pulse_q[IndexUnknownSeq];
     count_regs_pulse.timeout     = pulse_q[6];
     count_regs_pulse.epoch_bad   = pulse_q[5];
     count_regs_pulse.rtt_bad     = pulse_q[4];
