@@ -689,21 +689,35 @@
   // xchg_event_crossing_busy: second SYNC marker while the first is in the crossing
   // ===========================================================================
 
+  // The first marker toggles the crossing 6 rx cycles after its K28.5 is
+  // sampled, and the acknowledge is seen back on rx_clk 11 or 12 cycles after
+  // it, depending on the clk phase. A marker one or two words behind would
+  // toggle 8 or 10 cycles after the first, so it finds the crossing busy at
+  // every phase. Three words behind, it would toggle after 12 cycles, when
+  // the crossing is already free for phases below half a period.
   task automatic test_xchg_event_crossing_busy();
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     xg_setup(64'd1_000_000_000, 32'd4000, 600_000);
     wait_recs(1, 100_000);
-    for (int d = 0; d < 3; d++) begin
+    for (int trial = 0; trial < 4; trial++) begin
       logic [15:0] seq;
       logic [15:0] extra;
       int          idx;
+      int          d;
+      int          gap;
       logic [31:0] q[$];
+      d = trial % 2;
       read_counts(1'b1, 0, c0);
       xg_next_sync(seq, idx);
       extra = seq + 16'h4000;
       q.push_back(xg_core_word(TypeSync, extra[15:8], extra[7:0]));
       xg_place_behind(0, TypeSync, seq, q, d);
+      gap = xg_find_marker(0, TypeSync, extra) - xg_find_marker(0, TypeSync, seq);
+      if (gap != 2 * (d + 1)) begin
+        fail($sformatf("second SYNC placed %0d slots behind SYNC %0d, expected %0d", gap, seq,
+                       2 * (d + 1)));
+      end
       wait_recs(1, 40_000);
       wait_cycles(200);
       read_counts(1'b1, 0, c1);
