@@ -492,6 +492,30 @@
     if (u_s.rec_valid && xg_alias_on) xg_alias_check(u_s.rec);
   end
 
+  // Slave servo states and records, printed while a test watches them
+  bit               xg_servo_watch;
+  wtt_servo_state_e xg_servo_last;
+  initial begin
+    xg_servo_watch = 1'b0;
+    xg_servo_last  = SERVO_IDLE;
+  end
+
+  always @(posedge clk_s) begin
+    wtt_servo_state_e state;
+    state = u_s.u_dut.servo_regs_status.state;
+    if (xg_servo_watch && state != xg_servo_last) begin
+      $display("%0t: slave servo %s to %s, FREQ_LOCK %0d, PHASE_LOCK %0d", $time,
+               xg_servo_last.name(), state.name(), u_s.u_dut.servo_regs_status.freq_lock,
+               u_s.u_dut.servo_regs_status.phase_lock);
+    end
+    if (xg_servo_watch && u_s.rec_valid) begin
+      $display("%0t: record %0d, epoch %0d of %0d, coarse %0d, rtt %0d, offset %0d", $time,
+               u_s.rec.seq, u_s.rec.local_epoch, now_s.epoch, u_s.rec.coarse, u_s.rec.rtt,
+               u_s.rec.offset);
+    end
+    xg_servo_last = state;
+  end
+
   // ===========================================================================
   // xchg_stamp_first: SYNC stamp before its FOLLOW_UP, record snapshot rule
   // ===========================================================================
@@ -1358,12 +1382,12 @@
   // xchg_slave_step_during_arith: step while exchange n is computed
   // ===========================================================================
 
-  // Servo enabled with the phase gains of S = 14 and waited into PHASE
-  task automatic xg_servo_phase(longint limit);
+  // Servo enabled with the phase gains of the sync interval and waited into PHASE
+  task automatic xg_servo_phase(longint limit, int unsigned sync_log2 = 14);
     logic [31:0] status;
     longint      start;
-    u_s.u_apb.wr(RegPhaseKp, 32'h0000_BAAB);
-    u_s.u_apb.wr(RegPhaseKi, 32'h0004_D555);
+    u_s.u_apb.wr(RegPhaseKp, {11'h0, 5'(sync_log2 - 14), 16'hBAAB});
+    u_s.u_apb.wr(RegPhaseKi, {11'h0, 5'(sync_log2 - 10), 16'hD555});
     u_s.u_apb.tt_enable(32'h1);
     start = u_m.cycles;
     do begin
@@ -1691,7 +1715,7 @@
     $display("SYNC %0d lost, SYNC %0d received as %0d", n, n1, n);
   endtask
 
-  task automatic test_xchg_marker_seq_double_error();
+  task automatic test_xchg_marker_seq_double_error(int unsigned sync_log2);
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     logic [15:0] n;
@@ -1703,16 +1727,28 @@
     longint      half;
     int          steps;
     int          loads;
+    int          settled;
     longint      start;
-    half = longint'(1 << 13) * PeriodLsb;
-    xg_setup(64'd1_000_000_000, 32'd4000, 2_500_000);
+    longint      interval;
+    longint      longer;
+    interval = longint'(1) << sync_log2;
+    longer = interval - (longint'(1) << 14);
+    half = (interval / 2) * PeriodLsb;
+    xg_setup(64'd1_000_000_000, 32'd4000, 2_500_000 + 16 * longer);
     wait_recs(1, 100_000);
+    if (sync_log2 != 14) begin
+      u_m.u_apb.wr(RegSyncCfg, sync_log2);
+      u_s.u_apb.wr(RegSyncCfg, sync_log2);
+      wait_recs(2, 3 * interval);
+    end
+    $display("sync interval 2^%0d cycles", sync_log2);
 
-    // Interval above the round trip: the round-trip check discards it
-    u_s.u_apb.wr(RegXchgTimeout, 32'd20_000);
+    // Interval above the round trip: the round-trip check discards it. The
+    // timeout keeps entry n open until SYNC n+1 arrives.
+    u_s.u_apb.wr(RegXchgTimeout, 32'(interval + 3616));
     rtt_max_ns = 32'd5_000;
     u_s.u_apb.wr(RegRttMax, rtt_max_ns);
-    wait_recs(1, 40_000);
+    wait_recs(1, 40_000 + longer);
     read_counts(1'b1, 0, c0);
     xg_double_error(n);
     wait_cycles(6000);
@@ -1722,7 +1758,9 @@
     xg_delta("slave", "unknown_seq", c0[CountUnknownSeq], c1[CountUnknownSeq], 0);
     if (seq_published(n)) fail("the mixed exchange was published with a short round trip");
 
-    // Round trip above the interval: 20 us fibers, RTT_MAX just over twice the round trip
+    // 20 us fibers and an RTT_MAX that passes the round trip plus one interval.
+    // At S = 14 that is just over twice the round trip, which is above the
+    // interval.
     for (int id = 0; id < 2; id++) begin
       longint tx_lat;
       longint rx_lat;
@@ -1735,11 +1773,25 @@
       lk_realign(1, 16);
     join
     wait_link(0, 300_000);
-    u_s.u_apb.wr(RegXchgTimeout, 32'd60_000);
-    rtt_max_ns = 32'd84_000;
+    xg_servo_watch = 1'b1;
+    u_s.u_apb.wr(RegXchgTimeout, 32'(interval + 43_616));
+    rtt_max_ns = 32'(84_000 + longer * 15 / 8);
     u_s.u_apb.wr(RegRttMax, rtt_max_ns);
-    xg_servo_phase(600_000);
-    wait_recs(2, 100_000);
+    xg_servo_phase(600_000 + 6 * longer, sync_log2);
+
+    // The mixed record must meet a settled phase loop, so four records in a
+    // row are first seen in PHASE
+    start = u_m.cycles;
+    settled = 0;
+    while (settled < 4) begin
+      wait_recs(1, 100_000 + 2 * longer);
+      if (u_s.u_dut.servo_regs_status.state == SERVO_PHASE) settled++;
+      else settled = 0;
+      if (u_m.cycles - start > 12 * interval + 200_000) begin
+        fail("servo did not stay in PHASE for four records");
+        return;
+      end
+    end
     prev_offset = recs[$].offset;
     read_counts(1'b1, 0, c0);
     steps = xg_step_fs.size();
@@ -1755,7 +1807,7 @@
     if (u_s.u_dut.servo_regs_status.state != SERVO_PHASE) fail("servo not in PHASE at the mixed record");
     wait_cycles(100);
     if (u_s.u_dut.servo_regs_status.state != SERVO_PHASE) fail("servo left PHASE on the mixed record");
-    wait_recs(1, 60_000);
+    wait_recs(1, 60_000 + longer);
     next_fs = xg_rec_fs[$];
     check_truth = 1'b1;
     excess = recs[$-1].offset - prev_offset;
@@ -1791,7 +1843,8 @@
       "xchg_master_reset_sync_alias":   if (run) test_xchg_master_reset_sync_alias();
       "xchg_master_reset_stale_dreq":   if (run) test_xchg_master_reset_stale_dreq();
       "xchg_master_reset_old_followup": if (run) test_xchg_master_reset_old_followup();
-      "xchg_marker_seq_double_error":   if (run) test_xchg_marker_seq_double_error();
+      "xchg_marker_seq_double_error":   if (run) test_xchg_marker_seq_double_error(14);
+      "xchg_marker_seq_double_error_s17": if (run) test_xchg_marker_seq_double_error(17);
       "xchg_master_step_followup_late": if (run) test_xchg_master_step_followup_late();
       "xchg_slave_step_sync_in_merger": if (run) test_xchg_slave_step_sync_in_merger();
       "xchg_slave_step_during_arith":   if (run) test_xchg_slave_step_during_arith();
