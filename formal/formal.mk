@@ -1,5 +1,5 @@
 # =============================================================================
-# formal.mk : SymbiYosys proofs of the crossing, FIFO, table and time base
+# formal.mk : SymbiYosys proofs and cover tasks
 # =============================================================================
 
 FORMAL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))

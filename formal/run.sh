@@ -18,6 +18,10 @@ proofs=(
   "regs_fifo  wtt_regs_fifo.sby  cover Depth 8"
   "xchg_slave wtt_xchg_slave.sby prove 4 slots"
   "xchg_slave wtt_xchg_slave.sby cover 4 slots"
+  "xchg_master wtt_xchg_master.sby prove queue depth 4, sync interval from 2^0"
+  "xchg_master wtt_xchg_master.sby cover queue depth 4, sync interval from 2^0"
+  "framer_tx  wtt_framer_tx.sby  prove full widths"
+  "framer_tx  wtt_framer_tx.sby  cover full widths"
   "timebase   wtt_timebase.sby   prove full widths"
   "timebase   wtt_timebase.sby   cover full widths"
 )
@@ -53,7 +57,7 @@ for line in "${proofs[@]}"; do
     failed=1
     mode="$task, status ${status:-none}"
   fi
-  printf '%s %-10s %-5s %4ss  %s (%s)\n' "$result" "$name" "$task" "$seconds" "$mode" "$size"
+  printf '%s %-11s %-5s %4ss  %s (%s)\n' "$result" "$name" "$task" "$seconds" "$mode" "$size"
   if [ "$result" = FAIL ]; then
     grep -E "failed assertion|unreached cover|DONE" "$log" | sed 's/^/     /'
   fi

@@ -5,25 +5,41 @@
 module wtt_xchg_slave_props
   import wtt_pkg::*;
 #(
-    parameter int unsigned Slots = 4
+    parameter int unsigned Slots = 4,
+    parameter int unsigned CountNumWidth = 3,
+    parameter int unsigned StampWidth = TimeWidth + EpochWidth + 1
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  flush,
-    input logic      [     Slots-1:0]            slot_valid,
-    input logic      [     Slots-1:0][     15:0] slot_seq,
-    input logic      [     Slots-1:0][     23:0] entry_q,
-    input logic      [     Slots-1:0][Slots-1:0] older_q,
-    input logic                                  slave_top_ready,
-    input logic                                  top_slave_take,
-    input logic      [          15:0]            slave_top_seq,
-    input logic      [EpochWidth-1:0]            slave_top_local_epoch,
-    input logic      [EpochWidth-1:0]            slave_top_remote_epoch,
-    input logic                                  slave_top_coarse,
-    input wtt_time_t                             slave_top_t1,
-    input wtt_time_t                             slave_top_t2,
-    input wtt_time_t                             slave_top_t3,
-    input wtt_time_t                             slave_top_t4
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              top_slave_run,
+    input logic                                              top_slave_stepped,
+    input logic          [   EpochWidth-1:0]                 tb_slave_epoch,
+    input logic                                              merger_slave_stamp_valid,
+    input wtt_rx_stamp_t                                     merger_slave_stamp,
+    input logic                                              framer_slave_msg_valid,
+    input wtt_rx_msg_t                                       framer_slave_msg,
+    input logic                                              slave_framer_req_valid,
+    input logic          [             15:0]                 slave_framer_req_seq,
+    input logic                                              framer_slave_req_ready,
+    input logic          [        Slots-1:0][StampWidth-1:0] stamp1_q,
+    input logic          [        Slots-1:0][StampWidth-1:0] stamp2_q,
+    input logic          [CountNumWidth-1:0]                 slave_top_unknown_seq,
+    input logic          [CountNumWidth-1:0]                 slave_top_slot_reuse,
+    input logic                                              flush,
+    input logic          [        Slots-1:0]                 slot_valid,
+    input logic          [        Slots-1:0][          15:0] slot_seq,
+    input logic          [        Slots-1:0][          23:0] entry_q,
+    input logic          [        Slots-1:0][     Slots-1:0] older_q,
+    input logic                                              slave_top_ready,
+    input logic                                              top_slave_take,
+    input logic          [             15:0]                 slave_top_seq,
+    input logic          [   EpochWidth-1:0]                 slave_top_local_epoch,
+    input logic          [   EpochWidth-1:0]                 slave_top_remote_epoch,
+    input logic                                              slave_top_coarse,
+    input wtt_time_t                                         slave_top_t1,
+    input wtt_time_t                                         slave_top_t2,
+    input wtt_time_t                                         slave_top_t3,
+    input wtt_time_t                                         slave_top_t4
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -114,6 +130,78 @@ module wtt_xchg_slave_props
   end
 
   // ===========================================================================
+  // SYNC stamp and FOLLOW_UP of one number in one cycle
+  // ===========================================================================
+
+  // The ports cannot bring the two into one cycle, so only the proof reaches
+  // this case. The slot must be free or held by an older entry that is not
+  // ready, and the stamp must carry the current epoch. A DELAY_REQ of the same
+  // number taken in that cycle is left out, because it needs a repeated SYNC
+  // number and marks the new entry as sent.
+  logic                        chk_same_sync;
+  logic                        chk_same_follow;
+  logic       [ SlotWidth-1:0] chk_same_slot;
+  logic       [          15:0] chk_same_distance;
+  logic                        chk_same_newer;
+  logic                        chk_same_room;
+  logic                        chk_same_stale_req;
+  logic                        chk_same_now;
+  logic                        chk_same_q;
+  logic       [ SlotWidth-1:0] chk_same_slot_q;
+  logic       [          15:0] chk_same_seq_q;
+  logic       [StampWidth-1:0] chk_same_t1_q;
+  logic       [StampWidth-1:0] chk_same_t2_q;
+  chk_entry_t                  chk_same_entry;
+  logic                        chk_same_entry_ok;
+  logic                        chk_same_counts_ok;
+
+  assign chk_same_sync = top_slave_run && merger_slave_stamp_valid &&
+      (merger_slave_stamp.kind == KIND_SYNC) && (merger_slave_stamp.stamp.epoch == tb_slave_epoch);
+  assign chk_same_follow = top_slave_run && framer_slave_msg_valid &&
+      (framer_slave_msg.kind == KIND_FOLLOW_UP);
+  assign chk_same_slot = merger_slave_stamp.seq[SlotWidth-1:0];
+  assign chk_same_distance = merger_slave_stamp.seq - slot_seq[chk_same_slot];
+  assign chk_same_newer = (chk_same_distance != '0) && !chk_same_distance[15];
+  assign chk_same_room = !slot_valid[chk_same_slot] ||
+      (!chk_entry[chk_same_slot].ready && chk_same_newer);
+  assign chk_same_stale_req = slave_framer_req_valid && framer_slave_req_ready &&
+      (slave_framer_req_seq == merger_slave_stamp.seq);
+  assign chk_same_now = chk_same_sync && chk_same_follow && !top_slave_stepped &&
+      (framer_slave_msg.seq == merger_slave_stamp.seq) && chk_same_room && !chk_same_stale_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_same_q      <= 1'b0;
+      chk_same_slot_q <= '0;
+      chk_same_seq_q  <= '0;
+      chk_same_t1_q   <= '0;
+      chk_same_t2_q   <= '0;
+    end else begin
+      chk_same_q <= chk_same_now;
+      chk_same_slot_q <= chk_same_slot;
+      chk_same_seq_q <= merger_slave_stamp.seq;
+      chk_same_t1_q <= {
+        framer_slave_msg.value, framer_slave_msg.epoch, framer_slave_msg.flags[FlagCoarse]
+      };
+      chk_same_t2_q <= {
+        merger_slave_stamp.stamp.value, merger_slave_stamp.stamp.epoch, merger_slave_stamp.coarse
+      };
+    end
+  end
+
+  // one open entry with t1 and t2 of the pair, its DELAY_REQ wanted once
+  assign chk_same_entry = chk_entry[chk_same_slot_q];
+  assign chk_same_entry_ok = chk_same_entry.valid && !chk_same_entry.ready &&
+      (chk_same_entry.seq == chk_same_seq_q) && chk_same_entry.has_t1 &&
+      chk_same_entry.has_t2 && chk_same_entry.req_wanted && !chk_same_entry.req_sent &&
+      !chk_same_entry.has_t3 && !chk_same_entry.has_t4 &&
+      (stamp1_q[chk_same_slot_q] == chk_same_t1_q) && (stamp2_q[chk_same_slot_q] == chk_same_t2_q);
+
+  // neither arrival is dropped, and at most the older entry is replaced
+  assign chk_same_counts_ok = (slave_top_unknown_seq == '0) &&
+      (slave_top_slot_reuse <= CountNumWidth'(1));
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -145,7 +233,13 @@ module wtt_xchg_slave_props
       // helpers
       f_entry_sane : assert (&chk_entry_sane);
       f_order_sane : assert (&chk_order_sane);
+      // SYNC stamp n and FOLLOW_UP n together give one entry and one DELAY_REQ
+      f_same_cycle_entry : assert (!chk_same_q || chk_same_entry_ok);
+      f_same_cycle_counts : assert (!chk_same_now || chk_same_counts_ok);
       f_cover_held : cover (chk_offered_q && slave_top_ready && top_slave_take);
+      f_cover_same_cycle : cover (chk_same_now && !slot_valid[chk_same_slot]);
+      f_cover_same_cycle_reuse : cover (chk_same_now && slot_valid[chk_same_slot]);
+      f_cover_same_cycle_entry : cover (chk_same_q && chk_same_entry_ok);
     end
   end
 `else
@@ -173,6 +267,15 @@ module wtt_xchg_slave_props
 
   a_order_sane :
   assert property (@(posedge clk) disable iff (!rst_n) &chk_order_sane);
+
+  a_same_cycle_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_same_q |-> chk_same_entry_ok);
+
+  a_same_cycle_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_same_now |-> chk_same_counts_ok);
+
+  c_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_same_now);
 `endif
 
   // verilator lint_on SYNCASYNCNET
@@ -180,23 +283,38 @@ module wtt_xchg_slave_props
 endmodule
 
 bind wtt_xchg_slave wtt_xchg_slave_props #(
-    .Slots(Slots)
+    .Slots        (Slots),
+    .CountNumWidth(CountNumWidth)
 ) u_slave_props (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .flush                 (flush),
-    .slot_valid            (slot_valid),
-    .slot_seq              (slot_seq),
-    .entry_q               (entry_q),
-    .older_q               (older_q),
-    .slave_top_ready       (slave_top_ready),
-    .top_slave_take        (top_slave_take),
-    .slave_top_seq         (slave_top_seq),
-    .slave_top_local_epoch (slave_top_local_epoch),
-    .slave_top_remote_epoch(slave_top_remote_epoch),
-    .slave_top_coarse      (slave_top_coarse),
-    .slave_top_t1          (slave_top_t1),
-    .slave_top_t2          (slave_top_t2),
-    .slave_top_t3          (slave_top_t3),
-    .slave_top_t4          (slave_top_t4)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .top_slave_run           (top_slave_run),
+    .top_slave_stepped       (top_slave_stepped),
+    .tb_slave_epoch          (tb_slave_epoch),
+    .merger_slave_stamp_valid(merger_slave_stamp_valid),
+    .merger_slave_stamp      (merger_slave_stamp),
+    .framer_slave_msg_valid  (framer_slave_msg_valid),
+    .framer_slave_msg        (framer_slave_msg),
+    .slave_framer_req_valid  (slave_framer_req_valid),
+    .slave_framer_req_seq    (slave_framer_req.seq),
+    .framer_slave_req_ready  (framer_slave_req_ready),
+    .stamp1_q                (stamp1_q),
+    .stamp2_q                (stamp2_q),
+    .slave_top_unknown_seq   (slave_top_unknown_seq),
+    .slave_top_slot_reuse    (slave_top_slot_reuse),
+    .flush                   (flush),
+    .slot_valid              (slot_valid),
+    .slot_seq                (slot_seq),
+    .entry_q                 (entry_q),
+    .older_q                 (older_q),
+    .slave_top_ready         (slave_top_ready),
+    .top_slave_take          (top_slave_take),
+    .slave_top_seq           (slave_top_seq),
+    .slave_top_local_epoch   (slave_top_local_epoch),
+    .slave_top_remote_epoch  (slave_top_remote_epoch),
+    .slave_top_coarse        (slave_top_coarse),
+    .slave_top_t1            (slave_top_t1),
+    .slave_top_t2            (slave_top_t2),
+    .slave_top_t3            (slave_top_t3),
+    .slave_top_t4            (slave_top_t4)
 );
