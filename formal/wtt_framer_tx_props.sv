@@ -152,9 +152,8 @@ module wtt_framer_tx_props
   chk_word_t   [  WordDepth-1:0]       chk_word_q;
   wtt_stamp_t                          chk_now_q;
 
-  // CRC after each message word, and the word to send for each index
+  // CRC after each message word
   logic        [   MsgWords-1:0][15:0] chk_crc_chain;
-  logic        [           15:0]       chk_crc_partial;
 
   assign chk_crc_chain[0] = CrcInit;
 
@@ -164,8 +163,6 @@ module wtt_framer_tx_props
     assign word = chk_plain_word(chk_req_q, LeftWidth'(w));
     assign chk_crc_chain[w+1] = chk_crc_step(chk_crc_chain[w], word);
   end
-
-  assign chk_crc_partial = chk_crc_chain[word_index_q];
 
   function automatic chk_word_t chk_core_word(
       input wtt_tx_req_t request, input logic [LeftWidth-1:0] index, input logic [15:0] crc);
@@ -316,6 +313,7 @@ module wtt_framer_tx_props
   logic                      chk_word_same;
   logic                      chk_crc_same;
   chk_word_t                 chk_word_index;
+  logic      [         15:0] chk_crc_partial;
   logic                      chk_second_same;
   logic                      chk_pending;
 
@@ -331,6 +329,7 @@ module wtt_framer_tx_props
       (chk_left_q <= chk_left_limit) && ((chk_left_q == '0) || chk_held_q) &&
       (!chk_pending || (word_index_q < LeftWidth'(MsgWords)));
 
+  assign chk_crc_partial = chk_crc_chain[word_index_q];
   assign chk_word_index = chk_core_word(chk_req_q, word_index_q, chk_crc_chain[MsgWords-1]);
   assign chk_word_same = !(chk_pending && word_ready_q) || (word_q == chk_word_index);
   assign chk_crc_same = !(chk_pending && chk_req_message) || (crc_q == chk_crc_partial);
