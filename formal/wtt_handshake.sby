@@ -2,6 +2,8 @@
 # wtt_handshake.sby : handshake crossing proof and covers
 # =============================================================================
 
+# Width 8 and two free clocks. The proof is unbounded (abc pdr).
+
 [tasks]
 prove
 cover

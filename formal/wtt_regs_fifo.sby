@@ -2,6 +2,8 @@
 # wtt_regs_fifo.sby : event FIFO proof and covers
 # =============================================================================
 
+# Depth 8 and full widths. The proof is unbounded (k-induction).
+
 [tasks]
 prove
 cover

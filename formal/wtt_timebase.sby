@@ -2,6 +2,8 @@
 # wtt_timebase.sby : time base proof and covers
 # =============================================================================
 
+# Full widths. The proof is unbounded (k-induction).
+
 [tasks]
 prove
 cover

@@ -2,6 +2,8 @@
 # wtt_xchg_slave.sby : slave exchange table proof and covers
 # =============================================================================
 
+# Four slots and full widths. The proof is unbounded (k-induction).
+
 [tasks]
 prove
 cover
