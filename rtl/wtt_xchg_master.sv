@@ -421,10 +421,14 @@ module wtt_xchg_master
   // Transmit request
   // ===========================================================================
 
-  // A presented request stays until taken, also when the port stops.
+  // A presented request stays until taken, also when the port stops. A
+  // message that finishes its adjustment as the port stops is counted as
+  // dropped, so it is not presented.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       master_framer_req_valid <= 1'b0;
+    end else if (!top_master_run) begin
+      master_framer_req_valid <= master_framer_req_valid && !framer_master_req_ready;
     end else if (load_sync || (adjust_q == ADJUST_DONE)) begin
       master_framer_req_valid <= 1'b1;
     end else if (framer_master_req_ready) begin
