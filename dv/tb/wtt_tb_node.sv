@@ -6,6 +6,9 @@ module wtt_tb_node
   import wtt_pkg::*;
 #(
     parameter int unsigned Log2N        = 10,
+    parameter bit          Port1En      = 1'b1,
+    parameter bit          PpsEn        = 1'b1,
+    parameter bit          EventsEn     = 1'b1,
     parameter longint      PclkPeriodFs = 10_000_000
 ) (
     output logic                            clk,
@@ -109,6 +112,9 @@ module wtt_tb_node
   );
 
   wtt_core #(
+      .Port1En   (Port1En),
+      .PpsEn     (PpsEn),
+      .EventsEn  (EventsEn),
       .DdmtdLog2N(Log2N)
   ) u_dut (
       .clk            (clk),

@@ -7,7 +7,10 @@ module wtt_tb_top
   import wtt_ref_pkg::*;
   import wtt_tb_pkg::*;
 #(
-    parameter int unsigned Log2N = 10
+    parameter int unsigned Log2N    = 10,
+    parameter bit          Port1En  = 1'b1,
+    parameter bit          PpsEn    = 1'b1,
+    parameter bit          EventsEn = 1'b1
 );
 
   // ===========================================================================
@@ -48,6 +51,9 @@ module wtt_tb_top
 
   wtt_tb_node #(
       .Log2N       (Log2N),
+      .Port1En     (Port1En),
+      .PpsEn       (PpsEn),
+      .EventsEn    (EventsEn),
       .PclkPeriodFs(10_000_000)
   ) u_m (
       .clk            (clk_m),
@@ -69,6 +75,9 @@ module wtt_tb_top
 
   wtt_tb_node #(
       .Log2N       (Log2N),
+      .Port1En     (Port1En),
+      .PpsEn       (PpsEn),
+      .EventsEn    (EventsEn),
       .PclkPeriodFs(9_973_000)
   ) u_s (
       .clk            (clk_s),
