@@ -56,6 +56,7 @@ elab-%:
 # -----------------------------------------------------------------------------
 
 include dv/dv.mk
+include dv/options.mk
 include dv/unit/unit.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
