@@ -1179,9 +1179,53 @@
   endtask
 
   // ===========================================================================
-  // build_options: smoke test of each shipped build
+  // build_options: what each shipped build shows at its ports and registers
   // ===========================================================================
 
+  localparam logic [AddrWidth-1:0] OptRegFreq0 = 12'h038;
+  localparam logic [AddrWidth-1:0] OptRegFreq1 = 12'h03C;
+
+  // Outputs of left-out features on both nodes, in every cycle of the test
+  bit          options_watch;
+  int unsigned options_idle_checked;
+  int unsigned options_idle_bad;
+
+  initial begin
+    options_watch = 1'b0;
+    options_idle_checked = 0;
+    options_idle_bad = 0;
+  end
+
+  function automatic void options_idle_check(bit node);
+    bit bad;
+    bad = 1'b0;
+    if (!Port1En) begin
+      if (node) begin
+        bad |= pcs_tx_data_s[1] != 0 || pcs_tx_k_s[1] != 0 || user_rx_link_up_s[1];
+        bad |= user_rx_data_s[1] != 0 || user_rx_k_s[1] != 0;
+      end else begin
+        bad |= pcs_tx_data_m[1] != 0 || pcs_tx_k_m[1] != 0 || user_rx_link_up_m[1];
+        bad |= user_rx_data_m[1] != 0 || user_rx_k_m[1] != 0;
+      end
+    end
+    if (!PpsEn) begin
+      if (node) bad |= u_s.pps_out || u_s.pps_delay_code != 0;
+      else bad |= u_m.pps_out || u_m.pps_delay_code != 0;
+    end
+    options_idle_checked++;
+    if (bad) begin
+      options_idle_bad++;
+      if (options_idle_bad <= 4) begin
+        fail($sformatf("%s node: an output of a left-out feature is not idle",
+                       node ? "slave" : "master"));
+      end
+    end
+  endfunction
+
+  always @(negedge clk_m) if (options_watch) options_idle_check(1'b0);
+  always @(negedge clk_s) if (options_watch) options_idle_check(1'b1);
+
+  // Write and read back a register of a left-out feature
   task automatic sys_absent_reg(bit node, logic [AddrWidth-1:0] addr, string what);
     logic [31:0] value;
     logic        err;
@@ -1192,99 +1236,135 @@
                                           value, err));
   endtask
 
-  task automatic test_build_options();
-    bit          port1;
-    bit          pps;
-    bit          events;
+  task automatic sys_expect_reg(bit node, logic [AddrWidth-1:0] addr, logic [31:0] mask,
+                                logic [31:0] expected, string what);
     logic [31:0] value;
-    logic [31:0] expect_features;
     logic        err;
-    watchdog_cycles = 1_500_000;
-    port1 = u_m.u_dut.Port1En;
-    pps = u_m.u_dut.PpsEn;
-    events = u_m.u_dut.EventsEn;
-    expect_features = {20'h0, 4'(Log2N), 5'h0, events, pps, port1};
-    $display("build: Port1En %0d PpsEn %0d EventsEn %0d Log2N %0d", port1, pps, events, Log2N);
-    quiet_clocks();
-    bring_up(0, 1_000_000_000, 1_000_000_000);
-    for (int n = 0; n < 2; n++) begin
-      sys_rd(n[0], RegFeatures, value);
-      if (value != expect_features) fail($sformatf("FEATURES %h, expected %h", value,
-                                                   expect_features));
-      sys_rd(n[0], RegId, value);
-      if (value != IdValue) fail("ID wrong");
+    sys_access(node, addr, 1'b0, 32'h0, value, err);
+    if (err || (value & mask) != expected) begin
+      fail($sformatf("%s node: %s reads %h (mask %h) err %0d, expected %h",
+                     node ? "slave" : "master", what, value, mask, err, expected));
     end
+  endtask
+
+  task automatic test_build_options();
+    logic [31:0] value;
+    logic [31:0] features;
+    logic        err;
+    int unsigned avg_reset;
+    int unsigned rises;
+    bit          got;
+    watchdog_cycles = (Log2N > 10) ? 1_400_000 : 700_000;
+    options_watch = 1'b1;
+    features = {20'h0, 4'(Log2N), 5'h0, EventsEn, PpsEn, Port1En};
+    avg_reset = (15 - Log2N > 7) ? 7 : 15 - Log2N;
+    $display("build: Port1En %0d PpsEn %0d EventsEn %0d DdmtdLog2N %0d", Port1En, PpsEn, EventsEn,
+             Log2N);
+
+    // Links run on both ports, so a left-out port sees live inputs
+    quiet_clocks();
+    u_s.u_vcxo.start_ppm = 0.2;
+    xport = 0;
+    setup_links(0, 1_000_000_000, 1_000_000_000, 1'b1);
+    calib_from_links(0);
+    release_resets();
+    for (int id = 0; id < 4; id++) tr_set(id, 30, 1'b0);
+
+    // Reset values that depend on the build
+    for (int n = 0; n < 2; n++) begin
+      sys_expect_reg(n[0], RegFeatures, '1, features, "FEATURES");
+      sys_expect_reg(n[0], RegDdmtdCfg, '1, {16'h0, 8'd255, 8'(avg_reset)}, "DDMTD_CFG");
+      sys_expect_reg(n[0], RegEventCfg, '1, EventsEn ? 32'h55 : 32'h0, "EVENT_CFG");
+      sys_expect_reg(n[0], RegPpsCfg, '1, PpsEn ? 32'd53333 : 32'd0, "PPS_CFG");
+      sys_expect_reg(n[0], RegId, '1, IdValue, "ID");
+    end
+
+    // Port 0 exchanges, port 1 link alone
+    configure_node(1'b0, 0);
+    configure_node(1'b1, 0);
+    wait_link(0, 200_000);
+    if (Port1En) wait_link(1, 200_000);
     wait_phase_valid(0, 400_000);
     wait_truth(3, 400_000);
 
     // Port 1
-    if (!port1) begin
-      for (int j = 0; j < 7; j++) sys_absent_reg(1'b1, RegCalBase + RegCalStride + 12'(4 * j),
-                                                 "Port1En 0");
-      for (int j = 0; j < NumCounts; j++) begin
-        sys_rd(1'b1, RegCountBase + RegCountStride + 12'(4 * j), value);
-        if (value != 0) fail($sformatf("Port1En 0: port 1 counter %0d reads %h", j, value));
+    if (!Port1En) begin
+      for (int j = 0; j < 7; j++) begin
+        sys_absent_reg(1'b1, RegCalBase + RegCalStride + 12'(4 * j), "Port1En 0");
       end
-      u_s.u_apb.access(RegRoles, 1'b1, {28'h0, ROLE_MASTER, ROLE_SLAVE}, value, err);
-      u_s.u_apb.rd(RegRoles, value);
-      if (value[3:2] != 0) fail($sformatf("Port1En 0: port 1 role reads %0d", value[3:2]));
-      if (value[1:0] != ROLE_SLAVE) fail("Port1En 0: port 0 role lost");
-      u_s.u_apb.rd(RegStatus, value);
-      if (value[1] || value[3] || value[5]) fail($sformatf("Port1En 0: STATUS %h", value));
-      u_s.u_apb.rd(RegPhase, value);
-      if (value[29:16] != 0) fail("Port1En 0: port 1 phase not zero");
-      u_s.u_apb.rd(RegFreq1, value);
-      if (value != 0) fail("Port1En 0: FREQ1 not zero");
-      if (pcs_tx_data_s[1] != 0 || pcs_tx_k_s[1] != 0 || user_rx_link_up_s[1]) begin
-        fail("Port1En 0: port 1 outputs not idle");
+      for (int j = 0; j < NumCounts; j++) begin
+        sys_absent_reg(1'b1, RegCountBase + RegCountStride + 12'(4 * j), "Port1En 0");
+      end
+      u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_MASTER, err);
+      if (err) fail("Port1En 0: ROLES write with a port 1 role gave PSLVERR");
+      sys_expect_reg(1'b1, RegRoles, '1, {28'h0, ROLE_DISABLED, ROLE_SLAVE}, "ROLES");
+      for (int n = 0; n < 2; n++) begin
+        sys_expect_reg(n[0], RegStatus, 32'h2A, 32'h0, "STATUS port 1 bits");
+        sys_expect_reg(n[0], RegPhase, 32'h3FFF_0000, 32'h0, "PHASE port 1");
+        sys_expect_reg(n[0], OptRegFreq1, '1, 32'h0, "FREQ1");
+        sys_expect_reg(n[0], RegIrqStatus, (32'h1 << (IrqLinkUp + 1)) | (32'h1 << (IrqLinkDown + 1)),
+                       32'h0, "IRQ_STATUS port 1 bits");
       end
     end else begin
       u_s.u_apb.wr(RegCalBase + RegCalStride + CalRxFixed, 32'h1234);
-      u_s.u_apb.rd(RegCalBase + RegCalStride + CalRxFixed, value);
-      if (value != 32'h1234) fail("port 1 calibration shadow not writable");
+      sys_expect_reg(1'b1, RegCalBase + RegCalStride + CalRxFixed, '1, 32'h1234,
+                     "port 1 CAL_RX_FIXED");
+      for (int n = 0; n < 2; n++) sys_expect_reg(n[0], RegStatus, 32'h3, 32'h3, "STATUS link_up");
     end
+    for (int n = 0; n < 2; n++) sys_expect_reg(n[0], RegStatus, 32'h15, 32'h15, "STATUS port 0 bits");
 
-    // PPS
+    // PPS: a counted second gives a pulse of the programmed width
+    u_m.u_apb.wr(RegIrqStatus, '1);
     u_m.u_apb.wr(RegPpsCfg, 32'd7);
     u_m.u_apb.wr(RegCtrl, 32'h2);
-    u_m.u_apb.rd(RegCtrl, value);
-    if (value[1] != pps) fail($sformatf("CTRL reads %h", value));
-    u_m.u_apb.rd(RegPpsCfg, value);
-    if (value != (pps ? 32'd7 : 32'd0)) fail($sformatf("PPS_CFG reads %0d", value));
-    begin
-      int unsigned rises;
-      rises = 0;
-      u_m.u_apb.tt_step(9, longint'(LsbPerSec) - 30 * longint'(PeriodLsb), 1'b1);
-      for (int j = 0; j < 200; j++) begin
-        @(posedge clk_m);
-        if (u_m.pps_out) rises++;
-      end
-      if (pps && rises != 7) fail($sformatf("PPS high %0d cycles, expected 7", rises));
-      if (!pps && rises != 0) fail("PpsEn 0: pps_out rose");
+    sys_expect_reg(1'b0, RegCtrl, '1, PpsEn ? 32'h2 : 32'h0, "CTRL with PPS_EN written");
+    sys_expect_reg(1'b0, RegPpsCfg, '1, PpsEn ? 32'd7 : 32'd0, "PPS_CFG");
+    rises = 0;
+    u_m.u_apb.tt_step(9, longint'(LsbPerSec) - 30 * longint'(PeriodLsb), 1'b1);
+    for (int j = 0; j < 200; j++) begin
+      @(posedge clk_m);
+      if (u_m.pps_out) rises++;
     end
+    if (rises != (PpsEn ? 7 : 0)) fail($sformatf("pps_out high %0d cycles, expected %0d", rises,
+                                                 PpsEn ? 7 : 0));
+    sys_expect_reg(1'b0, RegIrqStatus, 32'h1 << IrqPps, PpsEn ? 32'h1 << IrqPps : 32'h0,
+                   "IRQ_STATUS pps bit");
     u_m.u_apb.wr(RegCtrl, 32'h0);
+    if (!PpsEn) sys_absent_reg(1'b0, RegPpsCfg, "PpsEn 0");
 
-    // Events
+    // Events: one edge on every input
     u_m.u_apb.wr(RegEventCfg, 32'hFF);
     u_m.u_apb.wr(RegCtrl, 32'h4);
-    u_m.u_apb.rd(RegCtrl, value);
-    if (value[2] != events) fail($sformatf("CTRL reads %h", value));
-    u_m.u_apb.rd(RegEventCfg, value);
-    if (value != (events ? 32'hFF : 32'h0)) fail($sformatf("EVENT_CFG reads %h", value));
-    u_m.ev_in[0] = 1'b1;
+    sys_expect_reg(1'b0, RegCtrl, '1, EventsEn ? 32'h4 : 32'h0, "CTRL with EVENTS_EN written");
+    sys_expect_reg(1'b0, RegEventCfg, '1, EventsEn ? 32'hFF : 32'h0, "EVENT_CFG");
+    u_m.ev_in = '1;
     sys_cycles(1'b0, 20);
-    u_m.u_apb.rd(RegEventBase + EvStatus, value);
-    if (value[3:0] != (events ? 4'd1 : 4'd0)) fail($sformatf("EVENT_STATUS reads %h", value));
-    if (!events) begin
+    for (int i = 0; i < NumEvents; i++) begin
+      sys_expect_reg(1'b0, RegEventBase + 12'(i) * RegEventStride + EvStatus, '1,
+                     EventsEn ? 32'h1 : 32'h0, $sformatf("EVENT_STATUS %0d", i));
+    end
+    sys_expect_reg(1'b0, RegIrqStatus, 32'hFF, EventsEn ? 32'h0F : 32'h0, "IRQ_STATUS event bits");
+    if (!EventsEn) begin
       for (int i = 0; i < NumEvents; i++) begin
-        for (int j = 0; j < 5; j++) sys_absent_reg(1'b0, RegEventBase + 12'(i) * RegEventStride +
-                                                   12'(4 * j), "EventsEn 0");
+        for (int j = 0; j < 5; j++) begin
+          sys_absent_reg(1'b0, RegEventBase + 12'(i) * RegEventStride + 12'(4 * j), "EventsEn 0");
+        end
       end
       sys_absent_reg(1'b0, RegEventCfg, "EventsEn 0");
     end
-    if (!pps) sys_absent_reg(1'b0, RegPpsCfg, "PpsEn 0");
-    u_m.u_apb.rd(RegIrqStatus, value);
-    if (!pps && value[IrqPps]) fail("PpsEn 0: PPS interrupt set");
-    if (!events && value[7:0] != 0) fail("EventsEn 0: event interrupts set");
+    u_m.u_apb.wr(RegCtrl, 32'h0);
+
+    // The servo reaches its phase loop; the master's jump above asks for a step
+    sys_servo_config(14);
+    u_s.u_apb.tt_enable(32'h1);
+    got = 1'b0;
+    for (int j = 0; j < 400 && !got; j++) begin
+      u_s.u_apb.rd(RegStatus, value);
+      got = value[14:12] == 3'(SERVO_PHASE);
+      sys_cycles(1'b1, 1000);
+    end
+    if (!got) fail($sformatf("servo not in PHASE (STATUS %h)", value));
     wait_truth(2, 200_000);
+    $display("build: %0d cycles of left-out outputs checked", options_idle_checked);
+    options_watch = 1'b0;
   endtask
