@@ -746,10 +746,11 @@
     end
   end
 
-  // Receive outputs of one slave port while its reset is asserted
+  // User receive outputs of the slave node: zero whenever the link is down
   int unsigned sys_rx_bad;
   bit          sys_rx_watch [NumPorts];
   int unsigned sys_link_falls[NumPorts];
+  int unsigned reset_rx_down_cycles;
 
   initial begin
     sys_rx_bad = 0;
@@ -757,44 +758,190 @@
     sys_rx_watch[1] = 1'b0;
     sys_link_falls[0] = 0;
     sys_link_falls[1] = 0;
+    reset_rx_down_cycles = 0;
   end
 
   always @(negedge user_rx_link_up_s[0]) sys_link_falls[0]++;
   always @(negedge user_rx_link_up_s[1]) sys_link_falls[1]++;
 
   always @(posedge rx_clk_s[0]) begin
-    if (sys_rx_watch[0] && (user_rx_link_up_s[0] || user_rx_data_s[0] != 0 ||
-                            user_rx_k_s[0] != 0)) sys_rx_bad++;
+    if (sys_rx_watch[0] && !user_rx_link_up_s[0]) begin
+      reset_rx_down_cycles++;
+      if (user_rx_data_s[0] != 0 || user_rx_k_s[0] != 0) sys_rx_bad++;
+    end
   end
 
   always @(posedge rx_clk_s[1]) begin
-    if (sys_rx_watch[1] && (user_rx_link_up_s[1] || user_rx_data_s[1] != 0 ||
-                            user_rx_k_s[1] != 0)) sys_rx_bad++;
+    if (sys_rx_watch[1] && !user_rx_link_up_s[1]) begin
+      reset_rx_down_cycles++;
+      if (user_rx_data_s[1] != 0 || user_rx_k_s[1] != 0) sys_rx_bad++;
+    end
   end
 
-  task automatic sys_rx_reset(int unsigned p, int unsigned other);
+  // Records of the slave node with their publication time
+  logic [15:0] reset_rec_seq   [$];
+  bit          reset_rec_coarse[$];
+  longint      reset_rec_fs    [$];
+
+  always @(posedge clk_s) begin
+    if (u_s.rec_valid && u_s.rst_n) begin
+      reset_rec_seq.push_back(u_s.rec.seq);
+      reset_rec_coarse.push_back(u_s.rec.coarse);
+      reset_rec_fs.push_back(longint'($time));
+    end
+  end
+
+  // Slave cycles from a release to the arrival of the SYNC of a record
+  function automatic bit reset_sync_after(logic [15:0] seq, longint release_fs,
+                                          output longint cycles);
+    longint      fs;
+    int unsigned b;
+    cycles = 0;
+    if (!lk_rx_mark(0, int'(KIND_SYNC) * 65536 + int'(seq), fs, b)) return 1'b0;
+    cycles = (fs - release_fs) / PeriodFs;
+    return 1'b1;
+  endfunction
+
+  // presetn alone: storage, servo and time base keep running, irq low
+  task automatic reset_apb_alone();
+    logic [31:0] value;
+    logic [31:0] roles;
+    logic [31:0] cal;
+    logic [31:0] count0;
+    logic        err;
+    logic [7:0]  epoch;
+    u_s.u_apb.rd(RegRoles, roles);
+    u_s.u_apb.rd(RegCalBase + CalActiveRx, cal);
+    u_s.u_apb.read_count(0, CountExchangeOk, count0);
+    u_s.u_apb.wr(RegIrqEnable, 32'h1 << IrqLinkUp);
+    sys_pclks(1'b1, 8);
+    if (!u_s.irq) fail("presetn: irq not raised before the reset");
+    epoch = now_s.epoch;
+    u_s.presetn = 1'b0;
+    sys_pclks(1'b1, 2);
+    if (u_s.irq) fail("presetn: irq high during the reset");
+    sys_pclks(1'b1, 20);
+    if (u_s.irq) fail("presetn: irq high during the reset");
+
+    // Access in the first pclk cycle after the release is served normally
+    u_s.presetn = 1'b1;
+    u_s.u_apb.apb_write(RegIrqEnable, 32'h0, err);
+    if (err) fail("presetn: write in the first cycle after the reset gave PSLVERR");
+    u_s.u_apb.apb_read(RegRoles, value, err);
+    if (err || value != roles) fail($sformatf("presetn: ROLES read %h err %0d, expected %h", value,
+                                              err, roles));
+    u_s.u_apb.rd(RegIrqEnable, value);
+    if (value != 0) fail($sformatf("presetn: IRQ_ENABLE %h after its write of 0", value));
+    u_s.u_apb.rd(RegCalBase + CalActiveRx, value);
+    if (value != cal) fail("presetn: calibration changed");
+    u_s.u_apb.read_count(0, CountExchangeOk, value);
+    if (value < count0) fail("presetn: exchange_ok went back");
+    wait_truth(2, 3 * SysIntervalCycles);
+    if (now_s.epoch != epoch) fail("presetn: the time base stepped");
+  endtask
+
+  // dmtd_rst_n alone: results invalid from the next edge until a full new
+  // window, stamps coarse meanwhile, exchanges go on
+  task automatic reset_helper_alone();
+    logic [31:0] value;
+    logic        err;
+    logic [7:0]  epoch;
+    longint      assert_fs;
+    longint      release_fs;
+    longint      release_cyc;
+    longint      valid_cyc;
+    longint      window;
+    longint      cycles;
+    int unsigned first;
+    int unsigned coarse;
+    int unsigned checked;
+    int          avg;
+    epoch = now_s.epoch;
+    wait_marker(0, 6, 3 * SysIntervalCycles);
+    first = reset_rec_seq.size();
+    u_s.dmtd_rst_n = 1'b0;
+    assert_fs = longint'($time);
+    sys_cycles(1'b1, 20);
+    sys_status(value);
+    if (value[5:2] != 4'b0) fail($sformatf("dmtd_rst_n: STATUS %h shows valid DDMTD results", value));
+    wait_recs(3, 4 * SysIntervalCycles);
+
+    // Access in the first pclk cycle after the release, then the first valid window
+    @(posedge u_s.pclk);
+    u_s.dmtd_rst_n = 1'b1;
+    release_fs = longint'($time);
+    release_cyc = u_s.cycles;
+    u_s.u_apb.apb_read(RegId, value, err);
+    if (err || value != IdValue) fail($sformatf("dmtd_rst_n: first read %h err %0d", value, err));
+    valid_cyc = -1;
+    while (u_s.cycles - release_cyc < 400_000) begin
+      sys_status(value);
+      if (value[4]) begin
+        valid_cyc = u_s.cycles - release_cyc;
+        break;
+      end
+      sys_cycles(1'b1, 50);
+    end
+    avg = (ddmtd_avg_log2 >= 0) ? ddmtd_avg_log2 : ((15 - Log2N > 7) ? 7 : 15 - Log2N);
+    window = (longint'(1) << avg) * ((longint'(1) << Log2N) + 1);
+    $display("dmtd_rst_n: frequency valid %0d cycles after the release, window %0d cycles",
+             valid_cyc, window);
+    if (valid_cyc < 0) fail("dmtd_rst_n: frequency error never valid again");
+    else if (valid_cyc < window * 95 / 100) fail("dmtd_rst_n: valid again before a full window");
+
+    // Every record whose SYNC arrived while the phase was invalid is coarse
+    wait_phase_valid(0, 400_000);
+    wait_truth(2, 6 * SysIntervalCycles);
+    coarse = 0;
+    checked = 0;
+    for (int i = first; i < reset_rec_seq.size(); i++) begin
+      if (!reset_sync_after(reset_rec_seq[i], assert_fs, cycles)) continue;
+      if (cycles < 20 || cycles > (release_fs - assert_fs) / PeriodFs + valid_cyc - 200) continue;
+      checked++;
+      if (reset_rec_coarse[i]) coarse++;
+      else fail($sformatf("dmtd_rst_n: record seq %0d is fine with the phase invalid",
+                          reset_rec_seq[i]));
+    end
+    $display("dmtd_rst_n: %0d records with the phase invalid, %0d coarse", checked, coarse);
+    if (checked < 2) fail("dmtd_rst_n: too few records while the phase was invalid");
+    if (now_s.epoch != epoch) fail("dmtd_rst_n: the time base stepped");
+  endtask
+
+  // rx_rst_n[p] alone, on port 0 while the FOLLOW_UP of an open exchange is
+  // in assembly or in its crossing
+  task automatic reset_receive_alone(int unsigned p, int unsigned other);
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int unsigned o0[NumCounts];
     int unsigned o1[NumCounts];
     int unsigned falls_other;
+    int unsigned first;
+    int unsigned coarse;
+    int unsigned fine;
+    logic [31:0] value;
+    logic        err;
+    longint      assert_fs;
     longint      release_fs;
     longint      start;
+    longint      cycles;
     read_counts(1'b1, p, c0);
     read_counts(1'b1, other, o0);
     falls_other = sys_link_falls[other];
-    // Port 0: reset with the exchange of the SYNC just received open
     if (p == 0) begin
       wait_marker(0, 6, 3 * SysIntervalCycles);
-      sys_cycles(1'b1, 200);
+      sys_cycles(1'b1, 30);
     end
+    first = reset_rec_seq.size();
     u_s.rx_rst_n[p] = 1'b0;
-    repeat (4) @(posedge rx_clk_s[p]);
-    sys_rx_watch[p] = 1'b1;
+    assert_fs = longint'($time);
     repeat (200) @(posedge rx_clk_s[p]);
-    sys_rx_watch[p] = 1'b0;
+
+    // Access in the first pclk cycle after the release sees the link down
+    @(posedge u_s.pclk);
     u_s.rx_rst_n[p] = 1'b1;
     release_fs = longint'($time);
+    u_s.u_apb.apb_read(RegStatus, value, err);
+    if (err) fail($sformatf("rx_rst_n[%0d]: first read after the release gave PSLVERR", p));
 
     // Words from the first cycle after the reset bring the link back
     start = u_s.cycles;
@@ -810,6 +957,11 @@
                      c1[CountLinkDown] - c0[CountLinkDown]));
     end
     if (p == 0) check_count_delta("freed", c0[CountFreed], c1[CountFreed], 1);
+    foreach (c0[j]) begin
+      if ((j == CountMsgBad || j == CountCodeError || j == CountEventDrop) && c1[j] != c0[j]) begin
+        fail($sformatf("rx_rst_n[%0d]: counter %0d moved, a drop in the reset was counted", p, j));
+      end
+    end
     if (sys_link_falls[other] != falls_other) fail($sformatf("rx_rst_n[%0d]: port %0d link fell",
                                                                p, other));
     for (int j = 0; j < NumCounts; j++) begin
@@ -817,17 +969,191 @@
         fail($sformatf("rx_rst_n[%0d]: port %0d counter %0d moved", p, other, j));
       end
     end
+    if (p != 0) return;
+
+    // Port 0 stamps coarse for the 65535-cycle holdoff, fine after it
+    wait_truth(2, 8 * SysIntervalCycles);
+    coarse = 0;
+    fine = 0;
+    for (int i = first; i < reset_rec_seq.size(); i++) begin
+      bit known;
+      known = reset_sync_after(reset_rec_seq[i], release_fs, cycles);
+      if (!known) continue;
+      if (cycles < 0) begin
+        if (reset_rec_fs[i] - release_fs > 700 * PeriodFs) begin
+          fail($sformatf("rx_rst_n[0]: record seq %0d from before the reset", reset_rec_seq[i]));
+        end
+      end else if (cycles < 65535 - 60) begin
+        if (reset_rec_coarse[i]) coarse++;
+        else fail($sformatf("rx_rst_n[0]: record seq %0d fine %0d cycles after the release",
+                            reset_rec_seq[i], cycles));
+      end else if (cycles > 65535 + 60) begin
+        if (!reset_rec_coarse[i]) fine++;
+        else fail($sformatf("rx_rst_n[0]: record seq %0d coarse %0d cycles after the release",
+                            reset_rec_seq[i], cycles));
+      end
+    end
+    $display("rx_rst_n[0]: %0d coarse records in the holdoff, %0d fine after it", coarse, fine);
+    if (coarse < 2 || fine < 1) fail("rx_rst_n[0]: too few records around the holdoff");
+  endtask
+
+  // Register offsets and reset values of the Interface Specification, section 15.2
+  typedef struct {
+    logic [AddrWidth-1:0] addr;
+    logic [31:0]          mask;
+    logic [31:0]          value;
+  } reset_value_t;
+
+  // rst_n alone: accesses refused, outputs idle, rx side and links untouched,
+  // defaults and time 0 after it
+  task automatic reset_local_alone();
+    reset_value_t defaults[$];
+    logic [31:0]  value;
+    logic [31:0]  irq_enable;
+    logic         err;
+    logic         first_err;
+    int unsigned  errs;
+    int unsigned  falls[NumPorts];
+    int unsigned  modes[NumEvents];
+    int           avg;
+    longint       done_cyc;
+    longint       ticks;
+    wtt_time_t    t;
+    avg = (15 - Log2N > 7) ? 7 : 15 - Log2N;
+
+    // One event waits in a FIFO
+    modes = '{1, 1, 1, 1};
+    sys_ev_config(1'b1, modes, 1'b1);
+    u_s.ev_in[0] = !u_s.ev_in[0];
+    sys_cycles(1'b1, 10);
+    sys_expect_reg(1'b1, RegEventBase + EvStatus, 32'hF, u_s.ev_in[0] ? 32'h1 : 32'h0,
+                   "EVENT_STATUS before the reset");
+
+    wait_marker(0, 6, 3 * SysIntervalCycles);
+    falls = sys_link_falls;
+    sys_rst_watch = 1'b1;
+    u_s.rst_n = 1'b0;
+    sys_pclks(1'b1, 12);
+    errs = 0;
+    for (int j = 0; j < 4; j++) begin
+      u_s.u_apb.apb_read(RegId, value, err);
+      errs += err;
+      if (err && value != 0) fail("rst_n: a read with PSLVERR returned data");
+      u_s.u_apb.apb_write(RegRoles, 32'h1, err);
+      errs += err;
+    end
+    if (errs != 8) fail($sformatf("rst_n: %0d of 8 accesses during the reset without PSLVERR",
+                                  8 - errs));
+    for (int j = 0; j < 4; j++) begin
+      u_s.ev_in[1] = !u_s.ev_in[1];
+      sys_cycles(1'b1, 5);
+    end
+    sys_cycles(1'b1, 60);
+    @(negedge clk_s);
+    u_s.rst_n = 1'b1;
+    sys_rst_release_cyc = u_s.cycles;
+    sys_rst_watch = 1'b0;
+    if (sys_rst_bad != 0) fail($sformatf("rst_n: %0d cycles of outputs not idle in reset",
+                                         sys_rst_bad));
+
+    // Write in the first pclk cycle after the release: refused with no effect,
+    // or done
+    u_s.u_apb.apb_write(RegIrqEnable, 32'h5, first_err);
+    sys_pclks(1'b1, 12);
+    u_s.u_apb.rd(RegIrqEnable, irq_enable);
+    if (irq_enable != (first_err ? 32'h0 : 32'h5)) begin
+      fail($sformatf("rst_n: IRQ_ENABLE %h after a first write with PSLVERR %0d", irq_enable,
+                     first_err));
+    end
+    $display("rst_n: first write after the release %s", first_err ? "refused" : "served");
+
+    // Time restarted from 0 in epoch 0 at the release
+    u_s.u_apb.rd(RegTimeSecLo, value);
+    done_cyc = u_s.cycles;
+    t.sec[31:0] = value;
+    u_s.u_apb.rd(RegTimeSecHi, value);
+    t.sec[47:32] = value[15:0];
+    u_s.u_apb.rd(RegTimeNs, value);
+    t.ns = value[NsWidth-1:0];
+    u_s.u_apb.rd(RegTimeFrac, value);
+    t.frac = value[FracWidth-1:0];
+    ticks = (longint'(t.ns) * 65536 + longint'(t.frac)) / longint'(PeriodLsb);
+    if (t.sec != 0 || value[23:16] != 0 ||
+        (longint'(t.ns) * 65536 + longint'(t.frac)) % longint'(PeriodLsb) != 0 ||
+        ticks > done_cyc - sys_rst_release_cyc || ticks < done_cyc - sys_rst_release_cyc - 40) begin
+      fail($sformatf("rst_n: time %0d s %0d ns %0d frac epoch %0d read %0d cycles after release",
+                     t.sec, t.ns, t.frac, value[23:16], done_cyc - sys_rst_release_cyc));
+    end
+
+    // Registers at their reset values, FIFOs and counters empty
+    defaults = '{
+        '{12'h000, 32'hFFFF_FFFF, 32'h5754_5443},
+        '{12'h004, 32'hFFFF_FFFF, 32'h0001_0000},
+        '{12'h00C, 32'hFFFF_FFFF, 32'h0000_0000},
+        '{12'h010, 32'hFFFF_FFFF, 32'h0000_0000},
+        '{12'h014, 32'hFFFF_FFFF, 32'd17},
+        '{12'h018, 32'hFFFF_FFFF, 32'h0008_0000},
+        '{12'h01C, 32'hFFFF_FFFF, 32'd1_000_000},
+        '{12'h020, 32'hFFFF_FFFF, 32'h0001_0410},
+        '{12'h024, 32'hFFFF_FFFF, {16'h0, 8'd255, 8'(avg)}},
+        '{12'h028, 32'hFF01_F7C3, 32'h0000_0003},
+        '{12'h040, 32'hFFFF_FFFF, 32'h0},
+        '{12'h044, 32'hFFFF_FFFF, 32'h0},
+        '{12'h048, 32'hFFFF_FFFF, 32'h0},
+        '{12'h050, 32'hFFFF_FFFF, 32'h0},
+        '{12'h054, 32'hFFFF_FFFF, 32'h0},
+        '{12'h058, 32'hFFFF_FFFF, 32'h0},
+        '{12'h080, 32'hFFFF_FFFF, 32'h0000_0000},
+        '{12'h084, 32'hFFFF_FFFF, 32'h0007_6D60},
+        '{12'h088, 32'hFFFF_FFFF, 32'h0003_BAAB},
+        '{12'h08C, 32'hFFFF_FFFF, 32'h0007_D555},
+        '{12'h090, 32'hFFFF_FFFF, 32'h0010_0000},
+        '{12'h094, 32'hFFFF_FFFF, 32'h0080_0000},
+        '{12'h098, 32'hFFFF_FFFF, 32'h0000_0800},
+        '{12'h09C, 32'hFFFF_FFFF, 32'h0000_4000},
+        '{12'h0A0, 32'hFFFF_FFFF, 32'h0010_0000},
+        '{12'h0A4, 32'hFFFF_FFFF, 32'h0404_1003},
+        '{12'h0A8, 32'hFFFF_FFFF, 32'd8},
+        '{12'h0AC, 32'hFFFF_FFFF, 32'h0008_0000},
+        '{12'h0B0, 32'hFFFF_FFFF, 32'h0008_0000},
+        '{12'h0B4, 32'hFFFF_FFFF, 32'h8000_0000},
+        '{12'h0B8, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0BC, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0D0, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0D8, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0E0, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0E4, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0E8, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0F0, 32'hFFFF_FFFF, 32'd53333},
+        '{12'h0F4, 32'hFFFF_FFFF, 32'h55},
+        '{12'h100, 32'hFFFF_FFFF, 32'h0},
+        '{12'h10C, 32'hFFFF_FFFF, 32'h0},
+        '{12'h12C, 32'hFFFF_FFFF, 32'h0},
+        '{12'h200, 32'hFFFF_FFFF, 32'h0},
+        '{12'h220, 32'hFFFF_FFFF, 32'h0},
+        '{12'h240, 32'hFFFF_FFFF, 32'h0},
+        '{12'h260, 32'hFFFF_FFFF, 32'h0}
+    };
+    for (int j = 0; j < 8; j++) defaults.push_back('{12'h180 + 12'(4 * j), 32'hFFFF_FFFF, 32'h0});
+    defaults.push_back('{12'h1AC, 32'hFFFF_FFFF, 32'h0});
+    foreach (defaults[i]) begin
+      sys_expect_reg(1'b1, defaults[i].addr, defaults[i].mask, defaults[i].value,
+                     $sformatf("rst_n: register %h", defaults[i].addr));
+    end
+
+    // The receive side kept its links through the reset
+    if (sys_link_falls != falls) fail("rst_n: a receive link fell with the clk reset alone");
+    sys_cycles(1'b1, 400);
+    $display("rst_n: %0d pass-through cycles checked after the release, %0d wrong",
+             sys_pass_checked, sys_pass_bad);
+    if (sys_pass_bad != 0 || sys_pass_checked < 300) fail("rst_n: transmit pass-through broken");
+    sys_rst_release_cyc = -1;
+    u_s.u_apb.wr(RegIrqEnable, 32'h0);
+    configure_node(1'b1, 0);
+    wait_truth(2, 300_000);
   endtask
 
   task automatic test_reset_each_domain();
-    logic [31:0] value;
-    logic [31:0] roles;
-    logic [31:0] cal;
-    logic        err;
-    int unsigned errs;
-    int unsigned recs0;
-    wtt_time_t   t;
-    logic [7:0]  epoch;
     watchdog_cycles = 4_000_000;
     quiet_clocks();
     u_s.u_vcxo.start_ppm = 0.3;
@@ -840,100 +1166,25 @@
     wait_link(0, 200_000);
     wait_link(1, 200_000);
     for (int id = 0; id < 4; id++) tr_set(id, 30, 1'b0);
+    sys_rx_watch[0] = 1'b1;
+    sys_rx_watch[1] = 1'b1;
     wait_phase_valid(0, 400_000);
     wait_truth(2, 400_000);
 
-    // presetn: storage and time base keep running, first access served
-    u_s.u_apb.rd(RegRoles, roles);
-    u_s.u_apb.rd(RegCalBase + CalActiveRx, cal);
-    u_s.u_apb.wr(RegIrqEnable, 32'h1 << IrqLinkUp);
-    sys_pclks(1'b1, 8);
-    if (!u_s.irq) fail("presetn: irq not raised before the reset");
-    epoch = now_s.epoch;
-    u_s.presetn = 1'b0;
-    sys_pclks(1'b1, 2);
-    if (u_s.irq) fail("presetn: irq high during the reset");
-    sys_pclks(1'b1, 20);
-    u_s.presetn = 1'b1;
-    u_s.u_apb.apb_read(RegRoles, value, err);
-    if (err || value != roles) fail($sformatf("presetn: first read %h err %0d, expected %h", value,
-                                              err, roles));
-    u_s.u_apb.rd(RegCalBase + CalActiveRx, value);
-    if (value != cal) fail("presetn: calibration changed");
-    recs0 = recs_seen;
-    wait_truth(2, 3 * SysIntervalCycles);
-    if (now_s.epoch != epoch) fail("presetn: the time base stepped");
-    u_s.u_apb.wr(RegIrqEnable, 32'h0);
-
-    // dmtd_rst_n: results invalid, stamps coarse, back after a window
-    u_s.dmtd_rst_n = 1'b0;
-    sys_cycles(1'b1, 20);
-    sys_status(value);
-    if (value[5:2] != 4'b0) fail($sformatf("dmtd_rst_n: STATUS %h shows valid DDMTD results", value));
-    recs0 = recs_coarse;
-    wait_recs(2, 3 * SysIntervalCycles);
-    if (recs_coarse - recs0 < 1) fail("dmtd_rst_n: records not coarse during the reset");
-    u_s.dmtd_rst_n = 1'b1;
-    u_s.u_apb.rd(RegId, value);
-    if (value != IdValue) fail("dmtd_rst_n: first read after the reset wrong");
-    wait_phase_valid(0, 400_000);
-    wait_truth(2, 6 * SysIntervalCycles);
-    if (now_s.epoch != epoch) fail("dmtd_rst_n: the time base stepped");
-
-    // Each receive reset alone
-    sys_rx_reset(0, 1);
-    if (sys_rx_bad != 0) fail($sformatf("rx_rst_n[0]: %0d cycles of user output during reset",
-                                        sys_rx_bad));
+    reset_apb_alone();
+    reset_helper_alone();
+    reset_receive_alone(0, 1);
     wait_truth(2, 200_000);
-    sys_rx_reset(1, 0);
-    if (sys_rx_bad != 0) fail($sformatf("rx_rst_n[1]: %0d cycles of user output during reset",
-                                        sys_rx_bad));
+    reset_receive_alone(1, 0);
     wait_truth(2, 4 * SysIntervalCycles);
     check_traffic(1, 1);
     check_traffic(2, 1);
     check_traffic(3, 1);
-
-    // rst_n: accesses refused, outputs idle, defaults after, pass-through at once
-    wait_marker(0, 6, 3 * SysIntervalCycles);
-    sys_rst_watch = 1'b1;
-    u_s.rst_n = 1'b0;
-    sys_pclks(1'b1, 12);
-    errs = 0;
-    for (int j = 0; j < 4; j++) begin
-      u_s.u_apb.apb_read(RegId, value, err);
-      errs += err;
-      u_s.u_apb.apb_write(RegRoles, 32'h1, err);
-      errs += err;
-    end
-    if (errs != 8) fail($sformatf("rst_n: %0d of 8 accesses during the reset without PSLVERR",
-                                  8 - errs));
-    sys_cycles(1'b1, 100);
-    @(negedge clk_s);
-    u_s.rst_n = 1'b1;
-    sys_rst_release_cyc = u_s.cycles;
-    sys_rst_watch = 1'b0;
-    if (sys_rst_bad != 0) fail($sformatf("rst_n: %0d cycles of outputs not idle in reset",
-                                         sys_rst_bad));
-    u_s.u_apb.apb_read(RegId, value, err);
-    if (!err && value != IdValue) fail($sformatf("rst_n: first read returned %h", value));
-    sys_pclks(1'b1, 12);
-    u_s.u_apb.rd(RegId, value);
-    if (value != IdValue) fail("rst_n: ID wrong after the reset");
-    u_s.u_apb.rd(RegRoles, value);
-    if (value != 0) fail($sformatf("rst_n: ROLES %h after the reset", value));
-    u_s.u_apb.rd(RegSyncCfg, value);
-    if (value != 17) fail($sformatf("rst_n: SYNC_CFG %0d after the reset", value));
-    u_s.u_apb.tt_read_time(t, epoch);
-    if (epoch != 0 || t.sec != 0 || t.ns > 100_000) begin
-      fail($sformatf("rst_n: time %0d s %0d ns epoch %0d after the reset", t.sec, t.ns, epoch));
-    end
-    sys_cycles(1'b1, 400);
-    $display("rst_n: %0d pass-through cycles checked after the release, %0d wrong",
-             sys_pass_checked, sys_pass_bad);
-    if (sys_pass_bad != 0 || sys_pass_checked < 300) fail("rst_n: transmit pass-through broken");
-    sys_rst_release_cyc = -1;
-    configure_node(1'b1, 0);
-    wait_truth(2, 300_000);
+    reset_local_alone();
+    $display("receive outputs checked in %0d cycles with the link down, %0d not zero",
+             reset_rx_down_cycles, sys_rx_bad);
+    if (sys_rx_bad != 0) fail("user receive outputs not zero with the link down");
+    if (reset_rx_down_cycles < 400) fail("too few cycles with the link down were checked");
     check_traffic(0, 1);
   endtask
 
