@@ -1400,6 +1400,8 @@
     if (!err) fail("roles: both SLAVE accepted");
     u_s.u_apb.apb_write(RegRoles, 32'hE, err);
     if (!err) fail("roles: a field of 3 accepted");
+    u_s.u_apb.apb_write(RegRoles, 32'h7, err);
+    if (!err) fail("roles: a port 0 field of 3 accepted");
     u_s.u_apb.rd(RegRoles, value);
     if (value != roles_before) fail($sformatf("roles: refused writes changed ROLES to %h", value));
     u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_DISABLED, err);
@@ -1413,6 +1415,130 @@
     u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_DISABLED, err);
   endtask
 
+  // A role write that takes the slave port away frees its entries and gives
+  // HOLDOVER; the slave role back leaves it
+  task automatic sys_collide_role_loss();
+    logic [31:0] status;
+    logic        err;
+    int unsigned c0[NumCounts];
+    int unsigned c1[NumCounts];
+    read_counts(1'b1, 0, c0);
+    wait_marker(0, 6, 3 * SysIntervalCycles);
+    sys_cycles(1'b1, 40);
+    u_s.u_apb.tt_set_roles(ROLE_DISABLED, ROLE_DISABLED, err);
+    if (err) fail("role loss: DISABLED, DISABLED refused");
+    sys_cycles(1'b1, 100);
+    sys_status(status);
+    if (!status[8] || status[14:12] != 3'(SERVO_HOLDOVER) || status[7:6] != 2'b00) begin
+      fail($sformatf("role loss: STATUS %h, expected HOLDOVER with the lock flags low", status));
+    end
+    read_counts(1'b1, 0, c1);
+    check_count_delta("freed", c0[CountFreed], c1[CountFreed], 1);
+    u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_DISABLED, err);
+    if (err) fail("role loss: SLAVE, DISABLED refused");
+    sys_cycles(1'b1, 100);
+    sys_status(status);
+    if (status[8] || !(status[14:12] inside {3'(SERVO_FREQ), 3'(SERVO_STEP)}) ||
+        status[6] != (status[14:12] == 3'(SERVO_STEP))) begin
+      fail($sformatf("role loss: STATUS %h after the slave role came back", status));
+    end
+  endtask
+
+  // STEP_CMD of 3 and DAC_MANUAL while the servo runs
+  task automatic sys_collide_registers();
+    logic [31:0] cmd_old;
+    logic [31:0] value;
+    logic        err;
+    logic [7:0]  epoch;
+    int unsigned manual_seen;
+    u_s.u_apb.rd(RegStepCmd, cmd_old);
+    epoch = now_s.epoch;
+    u_s.u_apb.apb_write(RegStepCmd, 32'h3, err);
+    if (!err) fail("registers: STEP_CMD of 3 accepted");
+    sys_cycles(1'b1, 40);
+    u_s.u_apb.rd(RegStepCmd, value);
+    if (value != cmd_old) fail($sformatf("registers: STEP_CMD %h after a refused write, was %h",
+                                         value, cmd_old));
+    if (now_s.epoch != epoch) fail("registers: a refused STEP_CMD stepped the time");
+
+    // The manual word is stored and left alone while SERVO_EN is set
+    u_s.u_apb.wr(RegDacManual, 32'h12345);
+    manual_seen = 0;
+    for (int j = 0; j < 4000; j++) begin
+      @(negedge clk_s);
+      if (u_s.dac_word == 20'h12345) manual_seen++;
+    end
+    u_s.u_apb.rd(RegDacManual, value);
+    if (value != 32'h12345) fail($sformatf("registers: DAC_MANUAL reads %h", value));
+    u_s.u_apb.rd(RegDacWord, value);
+    if (manual_seen != 0 || value == 32'h12345) fail("registers: the word took DAC_MANUAL");
+    u_s.u_apb.wr(RegDacManual, 32'h80000);
+  endtask
+
+  // A register step on the master while its slew runs: the deviations add up
+  // to the slew total plus the step
+  task automatic sys_collide_slew_step();
+    localparam longint Total = 300_000;
+    localparam longint Amount = 200_000;
+    longint      c0;
+    longint      c1;
+    wide_t       t0;
+    wide_t       t1;
+    wide_t       deviation;
+    logic [31:0] status;
+    logic [31:0] cmd;
+    u_m.u_apb.wr(RegStepSecLo, 32'h0);
+    u_m.u_apb.wr(RegStepSecHi, 32'h0);
+    u_m.u_apb.wr(RegStepSubLo, 32'(Amount));
+    u_m.u_apb.wr(RegStepSubHi, 32'h0);
+    u_m.u_apb.wr(RegSlewRate, 32'd1000);
+    @(negedge clk_m);
+    c0 = u_m.cycles;
+    t0 = to_lsb(now_m.value);
+    u_m.u_apb.wr(RegSlewTotal, 32'(Total));
+    u_m.u_apb.wr(RegStepCmd, 32'h1);
+    u_m.u_apb.rd(RegStatus, status);
+    if (!status[16]) fail("slew and step: the slew ended before the step");
+    sys_cycles(1'b0, 600);
+    u_m.u_apb.rd(RegStatus, status);
+    u_m.u_apb.rd(RegStepCmd, cmd);
+    if (status[16] || cmd[2:0] != 3'b100) begin
+      fail($sformatf("slew and step: STATUS %h STEP_CMD %h at the end", status, cmd));
+    end
+    @(negedge clk_m);
+    c1 = u_m.cycles;
+    t1 = to_lsb(now_m.value);
+    deviation = t1 - t0 - wide_t'(c1 - c0) * wide_t'(PeriodLsb);
+    $display("slew and step: time moved %0d LSB beyond its periods, expected %0d", deviation,
+             Total + Amount);
+    if (deviation != wide_t'(Total + Amount)) fail("slew and step: amounts lost or doubled");
+  endtask
+
+  // Push and pop in one cycle with room in the FIFO: pushes every cycle for
+  // six cycles, placed around the pop at a sweep of offsets
+  task automatic sys_ev_push_pop_room(bit node, int unsigned i);
+    logic           valid;
+    wtt_event_cap_t cap;
+    sys_ev_t        head;
+    for (int offset = 0; offset < 36; offset += 4) begin
+      sys_ev_toggle(node, i);
+      sys_cycles(node, 10);
+      head = sys_ev_pend[node][i].pop_front();
+      fork
+        begin
+          sys_cycles(node, offset);
+          repeat (6) sys_ev_toggle(node, i);
+        end
+        sys_ev_pop(node, i, valid, cap);
+      join
+      sys_cycles(node, 10);
+      if (!valid) fail($sformatf("push and pop with room, offset %0d: the pop found nothing",
+                                 offset));
+      else void'(sys_ev_match(node, head, cap, "push and pop with room: popped head"));
+      sys_ev_drain(node, i, $sformatf("push and pop with room, offset %0d", offset));
+    end
+  endtask
+
   task automatic test_collisions();
     int unsigned modes[NumEvents];
     bit          got;
@@ -1424,9 +1550,13 @@
     sys_collide_roles();
     sys_collide_commit();
     sys_collide_steps();
+    sys_collide_registers();
+    sys_collide_slew_step();
+    sys_collide_role_loss();
     modes = '{3, 3, 3, 3};
     sys_ev_config(1'b1, modes, 1'b1);
     sys_ev_push_pop_full(1'b1, 1);
+    sys_ev_push_pop_room(1'b1, 2);
   endtask
 
   // ===========================================================================
