@@ -107,7 +107,7 @@ ev_in               in   4      async      Event inputs
 
 The user transmit stream is continuous. Ordered sets are word aligned with
 K28.5 in lane 0, and lane 0 is the first character on the wire. The PCS
-receive side may present K28.5 in either lane.
+receive side can present K28.5 in either lane, and both are accepted.
 
 3 Build Parameters
 ==================
@@ -130,7 +130,7 @@ read as zero and ignore writes, and so do its bits in CTRL, ROLES, STATUS,
 PHASE and IRQ_STATUS. Port 1's role therefore reads as DISABLED when port 1
 is left out. The FEATURES register reports what is built.
 
-DdmtdLog2N may be 8 to 14. The helper clock supplied to ``dmtd_clk`` must
+DdmtdLog2N is 8 to 14. The helper clock supplied to ``dmtd_clk`` must
 match the built ratio (f_clk x N/(N+1)).
 
 4 Clocks and Resets
@@ -157,6 +157,15 @@ clock by a two-stage reset synchronizer inside the core.
 +-----------+-----------------------+-------------+------------------------------------------------+
 | pclk      | up to 200 MHz         | presetn     | APB4 slave and its side of the bus bridge      |
 +-----------+-----------------------+-------------+------------------------------------------------+
+
+A release is counted in rising edges of the domain's own clock. C1 is the
+first rising edge after the reset port rises, known to within one edge
+because the port is asynchronous to the clock. The synchronized reset rises
+at C2, which this specification calls the release, and the domain's logic
+first samples its inputs at C3. The first cycle after the release is the
+cycle that ends at C3. Where a later section says that a domain's reset is
+high at an edge, it means the synchronized reset. An assertion takes effect
+at once, without a clock edge.
 
 Every crossing between domains goes through one of three library wrappers:
 a bit synchronizer, a reset synchronizer, or a request/acknowledge
@@ -188,12 +197,36 @@ it is in reset.
 |             | cleared                              | full new window, stamps coarse while the phase is    |
 |             |                                      | invalid                                              |
 +-------------+--------------------------------------+------------------------------------------------------+
-| presetn     | APB slave reset, irq low             | Register storage, servo and time base unaffected     |
+| presetn     | APB slave reset, irq low             | Register storage, servo and time base unaffected,    |
+|             |                                      | an access in flight dropped (section 4.3)            |
 +-------------+--------------------------------------+------------------------------------------------------+
 
-While ``rst_n`` is asserted, ``pcs_tx_data`` and ``pcs_tx_k`` are zero
-(and for 3 cycles after), ``dac_load`` is low, ``pps_out`` is low and event
-inputs are ignored. A transmit request held by the framer is lost. After
+The following table gives, for each reset, the first transfer that the
+ports accept after it. Edges count as in section 4.1 on the reset's own
+clock, except for APB accesses, whose windows count pclk edges from the
+reset port (section 4.3). Before these edges the ports take nothing.
+
+===========  ======================  ==================================================================
+Reset        Port                    First transfer accepted
+===========  ======================  ==================================================================
+rst_n        ``user_tx_*[p]``        The word sampled at C3, which appears on ``pcs_tx_*[p]`` after C5
+rst_n        ``ev_in``               An edge whose new level the first synchronizer stage samples at C4
+rst_n        APB                     An access that starts at R5 (PSLVERR from R1 to R4)
+rx_rst_n[p]  ``pcs_rx_*[p]``         The characters sampled at C3 of ``rx_clk[p]``
+dmtd_rst_n   none                    The samplers first take clk and ``rx_clk`` at C3 of ``dmtd_clk``
+presetn      APB                     An access that starts at P5, where one presented earlier starts
+===========  ======================  ==================================================================
+
+A reset of ``rx_rst_n[p]``, ``dmtd_rst_n`` or ``presetn`` leaves the ports
+of the other domains running, and they accept every transfer, including the
+one in the first cycle after that reset ends. A reset of ``rst_n`` also
+refuses APB accesses, because the register storage is on clk, but leaves
+the receive ports running.
+
+While ``rst_n`` is asserted, and up to C5 after it, ``pcs_tx_data`` and
+``pcs_tx_k`` are zero. While it is asserted ``dac_load`` and ``pps_out``
+are low and event inputs are ignored. A transmit request held by the
+framer is lost. After
 ``rst_n`` is released the core starts from time 0 in epoch 0, so a
 neighbour that was exchanging with it sees a round trip that is negative or
 above RTT_MAX and discards those exchanges (section 11.5).
@@ -201,21 +234,94 @@ above RTT_MAX and discards those exchanges (section 11.5).
 4.3 APB Access Around Resets
 ----------------------------
 
-The clk reset reaches pclk through a reset synchronizer and a bit
-synchronizer, so pclk sees it begin and end about four pclk edges late. An
-access that starts while pclk sees the clk reset completes at once with
-PSLVERR. An access that is waiting for the clk side when pclk begins to see
-the reset completes with PSLVERR within one pclk cycle, and a write in it
-may or may not have taken effect. An access that starts within about six
-pclk cycles after the clk reset ends may still complete with PSLVERR and no
-effect. Later accesses are served normally and see the reset values.
+The APB slave sees the clk reset through a reset synchronizer on pclk,
+driven from the ``rst_n`` port, and a two-stage bit synchronizer behind it.
+The windows below therefore count pclk edges from the ports and do not
+depend on the phase between clk and pclk. The edges are named as follows:
 
-A reset of presetn alone resets the APB slave and holds ``irq`` low. The
-register storage on clk keeps its values. A write in flight when presetn
-is asserted may or may not take effect. An access that starts while the
-APB slave is still held by its reset synchronizer (two pclk edges after
-presetn rises) is taken when the slave leaves reset and is served
-normally.
+- F1 is the first rising edge of pclk after ``rst_n`` falls, and Fk the
+  k-th.
+- R1 is the first rising edge of pclk after ``rst_n`` rises, and Rk the
+  k-th.
+- P1 is the first rising edge of pclk after ``presetn`` rises, and Pk the
+  k-th.
+
+Both resets are asynchronous to pclk. A change inside the setup and hold
+window of a pclk edge can be taken at that edge or at the next, so F1, R1
+and P1 are each known to within one edge, and the later edges follow them
+exactly. In a simulation without metastability they are exact, provided the
+reset does not change in the same time step as a rising edge of pclk.
+
+An access starts at the first rising edge of pclk at which the idle slave
+samples ``psel`` high, which in normal operation is the edge that ends its
+setup phase.
+
+The following table gives the outcome of an access by its start edge after
+``rst_n`` rises, with ``presetn`` high throughout.
+
+=============  ============================================================
+Start edge     Outcome
+=============  ============================================================
+Before R1      PSLVERR, no effect (clk reset, see below)
+R1             PSLVERR, no effect (first pclk cycle after the reset ends)
+R2, R3         PSLVERR, no effect
+R4             PSLVERR, no effect (last edge of the window)
+R5 and later   Served normally, registers at their reset values
+=============  ============================================================
+
+An access that ends with PSLVERR because of the clk reset has ``pready``
+high in the cycle that ends at the later of F4 and the edge after its start
+edge. Outside a short ``rst_n`` pulse this means no wait state. An access
+that starts at R5 or later completes with the latency of section 15.1. The
+window assumes clk is running. The clk logic leaves its reset at the second rising
+edge of clk after ``rst_n`` rises, long before R5.
+
+When ``rst_n`` falls, an access that starts at F3 or later completes with
+PSLVERR and no effect. An access that starts at F1 or F2, and an access
+that is waiting for the clk side when ``rst_n`` falls, complete with PSLVERR
+at F4. The one exception is an access that has been given ``pready``
+before ``rst_n`` falls, which completes normally. A write that ends with
+PSLVERR this way can have reached the register storage before the reset,
+but the reset returns every register on clk to its reset value, so none of
+its effect remains. A pulse on ``rst_n`` shorter than four pclk cycles
+overlaps the two sequences of edges, and the rules of both apply. For
+example, an access that starts at R1 where R1 is F1 completes with PSLVERR
+at F4.
+
+A reset of ``presetn`` alone resets the APB slave and nothing else. The
+register storage, the time base and every other unit on clk keep their
+state and keep running. The following table gives the outputs and the
+outcome of an access around it.
+
+======================  ======================================================
+Interval                APB slave
+======================  ======================================================
+``presetn`` low to P2   In reset, ``pready``, ``pslverr``, ``prdata`` and
+                        ``irq`` low
+P3 and P4               Out of reset but takes no access, ``irq`` can rise at
+                        P4 at the earliest
+P5 and later            An access starts at the first edge at which ``psel``
+                        is sampled high, at P5 at the earliest, and is served
+                        normally
+======================  ======================================================
+
+The slave takes no access before P5, so that its view of the clk reset has
+been sampled afresh when it takes the first one. An access that is on the
+bus earlier waits with ``pready`` low and starts at P5.
+
+An access in flight when ``presetn`` falls is dropped at once. The slave
+never completes it, and ``pready`` stays low. Whether it took effect is
+free. It did exactly when its request had reached the register storage on
+clk before ``presetn`` fell. An APB master is expected to be reset with
+``presetn``. A master that keeps the access on the bus sees it taken again
+at P5 as a new access, so a write can take effect twice and a read of an
+event FIFO can pop two entries.
+
+When both resets are released, an access is served normally if it starts at
+or after both P5 and R5. One that starts at P5 or later but before R5
+completes with PSLVERR and no effect. A reset of ``rx_rst_n[p]`` or
+``dmtd_rst_n`` does not touch the APB slave, and an access in the first
+pclk cycle after either is served normally.
 
 5 Formats and Constants
 =======================
@@ -229,7 +335,7 @@ Quantity               Format
 Timestamp              {sec[47:0], ns[29:0], frac[15:0]}, ns below 10^9, frac in 2^-16 ns
 Subsecond              subsec = ns x 2^16 + frac, below LsbPerSec
 Epoch                  8 bits, incremented by every step, wraps 255 to 0
-Interval               Signed 64 bits in 2^-16 ns (range about +/-39 hours)
+Interval               Signed 64 bits in 2^-16 ns (range +/-2^47 ns, about +/-39.1 hours)
 Step amount            Signed sec[47:0] and signed subsec[46:0] (relative), or sec and subsec (absolute)
 Slew                   Signed rate[15:0] per cycle and signed total[31:0], 2^-16 ns
 Fine phase             14 bits, 1/16384 of a clk period (7.5 LSB of 2^-16 ns)
@@ -396,11 +502,11 @@ flags 0 and time sec = 1, ns = 500 000 000, frac = 0x8000.
    BC ED 80 00    data 5
    BC E7 DF C1    check
 
-The words of one message go out in consecutive fill slots, and user frames
-may come between them. No marker is inserted between the words of a
-message. A receiver drops a message with a missing or repeated word, a word
-out of order, a code error in any of its characters, or a bad CRC, and
-counts it (section 8.4).
+The words of one message go out in consecutive fill slots, and the user
+frames between them are whatever the user stream holds. No marker is
+inserted between the words of a message. A receiver drops a message with a
+missing or repeated word, a word out of order, a code error in any of its
+characters, or a bad CRC, and counts it (section 8.4).
 
 8 Link Framer
 =============
@@ -427,7 +533,7 @@ with a valid/ready handshake. Ready is low in the first cycle after
 before it is taken has no effect. The first slot used is the first IDLE
 word whose first half is presented on the user stream in the cycle in
 which the request is taken or later. A message takes the next nine IDLE
-words in order, skipping none, and user frames may lie between them. A
+words in order, skipping none, with any user frames between them. A
 marker or a message waits behind a frame of any length, because a frame
 contains no IDLE word. A marker holds the framer until its transmit stamp
 is given, and a message until its check word is placed.
@@ -594,7 +700,8 @@ edge per beat, and successive edges are at least 2W helper cycles apart.
 The beat period of a channel is the difference of successive tags modulo
 2^20. It is plausible when it is at least N/2, a previous edge exists, and
 the channel has not timed out in between. A channel times out (dead) after
-2^20 - N helper cycles without an edge, about 1.97 ms at either ratio, and
+2^20 - N helper cycles without an edge (1.94 ms at N = 16384, 1.97 ms at
+N = 1024), and
 is alive again at its next edge, whose period is not plausible.
 
 The beat phase of rx edge j is phi_j = (rx tag_j - latest local tag)
@@ -645,9 +752,13 @@ The frequency error is
 rounded toward zero, with its magnitude saturated at 2^31 - 1, as a signed
 32-bit value in 2^-40. This is the fractional frequency (f_rx - f_clk) /
 f_clk, so a positive y means the remote clock is faster and the local
-oscillator must speed up. The measurement works from about -1/(N + 1) to
-+1/(N + 1). With 5 ps of clock jitter the deglitcher holds to about
--50 ppm at N = 16384.
+oscillator must speed up. The beat period must be at least N/2 helper
+cycles and end before the timeout, so y is measured from
+(N/(2^20 - N) - 1)/(N + 1), exclusive, up to 1/(N + 1). This is
+-60.06 ppm to +61.03 ppm at N = 16384 and -974.7 ppm to +975.6 ppm at
+N = 1024. The lower limit is nominal, because the timeout counts from the
+deglitcher's edge report rather than from the tag. With 5 ps of clock
+jitter the deglitcher holds to about -50 ppm at N = 16384.
 
 9.4 Results on clk
 ------------------
@@ -767,7 +878,7 @@ framer event is released without a stamp and without a count.
 
 After an rx reset the merger marks its stamps coarse (rising capture,
 s = 0) for a holdoff of 65535 clk cycles (123 us) from the synchronized
-release. The rx clock may return at another phase, and the DDMTD needs up
+release. The rx clock can return at another phase, and the DDMTD needs up
 to a beat plus a window, the crossing and the division to clear
 phase_valid. For the same reason an event whose bitslip differs from that
 of the previous event taken since the merger's own reset is coarse itself
@@ -811,14 +922,14 @@ coarse) and the time value.
 ----------------
 
 A master port sends a SYNC every 2^S clk cycles, where S is SYNC_CFG (14 to
-24, 17 at reset, about four per millisecond). The SYNC timer is zero while
-the port is stopped and ticks whenever its low S bits are all ones, so the
-steady interval is exactly 2^S cycles. A tick makes a SYNC due. A due SYNC
-waits while the previous SYNC's FOLLOW_UP is still owed or another request
-is loaded, and further ticks are absorbed, so SYNCs are never doubled. The
-sequence number is a 16-bit counter that is 0 after ``rst_n`` and
-increments with every SYNC. It is kept across role changes and link
-losses.
+24, 17 at reset, which gives 245.76 us or about four per millisecond). The
+SYNC timer is zero while the port is stopped and ticks whenever its low S
+bits are all ones, so the steady interval is exactly 2^S cycles. A tick
+makes a SYNC due. A due SYNC waits while the previous SYNC's FOLLOW_UP is
+still owed or another request is loaded, and further ticks are absorbed, so
+SYNCs are never doubled. The sequence number is a 16-bit counter that is 0
+after ``rst_n`` and increments with every SYNC. It is kept across role
+changes and link losses.
 
 When the SYNC's transmit stamp returns, the port owes a FOLLOW_UP with the
 same sequence number, the value t1 = t_tx + tx_fixed, the stamp's epoch and
@@ -1008,20 +1119,21 @@ offset_sub  offset_exact - offset_sec x LsbPerSec                               
 
 The ratio r is (1 + alpha/2^32) / (2 + alpha/2^32) in Q0.64, rounded to
 nearest with halves up, and lies between 1/3 and 3/5. The product rtt x r
-is formed at its full 128 bits, because a 64-bit intermediate overflows for
-round trips above about 33 us. The delay is rounded to nearest with halves
-up.
+is formed at its full 128 bits, because a signed 64-bit product of rtt and
+2^32 + alpha would overflow from rtt = 2^31 LSB (32.77 us) at alpha = 0.
+The delay is rounded to nearest with halves up.
 
 offset_exact is the offset at unlimited width. offset_sec and offset_sub
 always hold it exactly as offset_sec x LsbPerSec + offset_sub with
 0 <= offset_sub < LsbPerSec, computed by an exact division of the full
-offset. offset_sec would wrap only for seconds differences within about
-2^18 s of 2^48 s. When offset_exact lies outside the signed 64-bit range,
-offset_wide is set and offset saturates at -2^63 or 2^63 - 1. The
-round-trip checks of section 11.5 apply to rtt, and a diff(t2, t1) outside
-the signed 64-bit range does not discard the exchange. The arithmetic unit
-latches its inputs when it starts and takes the same number of cycles
-(about 617) for every input.
+offset. offset_sec wraps only when floor(offset_exact / LsbPerSec) lies
+outside -2^48 to 2^48 - 1. That needs a seconds difference of t2 and t1
+within (rx_fixed + abs(delay)) / LsbPerSec + 1 s of 2^48 s or -2^48 s.
+When offset_exact lies outside the signed 64-bit range, offset_wide is set
+and offset saturates at -2^63 or 2^63 - 1. The round-trip checks of section
+11.5 apply to rtt, and a diff(t2, t1) outside the signed 64-bit range does
+not discard the exchange. The arithmetic unit latches its inputs when it
+starts and takes the same number of cycles (about 617) for every input.
 
 13 Servo
 ========
@@ -1299,7 +1411,7 @@ starts.
 ----------------
 
 The reset values of the servo registers lock the reference oscillator
-(50 ppm per 2^19 codes, about 104.86 units of 2^-40 per code) at the
+(50 ppm per 2^19 codes, 104.8576 units of 2^-40 per code) at the
 default interval S = 17 within the lock targets. The following table lists
 them. For another interval, software lowers both phase-loop shifts by
 17 - S (raising them when S is above 17).
@@ -1359,9 +1471,11 @@ x - 122880.
 Each event input passes through a two-stage bit synchronizer, and an edge
 is detected by comparing the synchronizer's output with its value one
 cycle earlier. EVENT_CFG selects per input no edge, rising, falling or both
-edges. While EVENTS_EN is clear detected edges are dropped, not queued. An
-input that is high when reset ends gives no event, because detection is
-armed three cycles after reset.
+edges. While EVENTS_EN is clear detected edges are dropped, not queued.
+After ``rst_n`` an edge is taken when the first synchronizer stage samples
+its new level at C4 or later (section 4.1). A level sampled at C3 is the
+starting level, so an input that is high when the reset ends gives no
+event.
 
 Let k be the first clk rising edge at which the first synchronizer stage
 samples the new level. The capture is T(k) with the epoch of cycle k,
@@ -1387,8 +1501,20 @@ The APB4 slave runs on pclk and forwards each access to the register
 storage on clk. ``pready`` stays low until the access has completed there,
 and the completing cycle carries ``pready``, ``pslverr`` and ``prdata``.
 ``prdata`` is zero for writes and for errors. Address bits [1:0] and
-``pprot`` are ignored. With the clk side idle an access takes about 3 clk
-cycles, 5 pclk cycles and a 3-cycle clk pipeline.
+``pprot`` are ignored.
+
+An access that starts at pclk edge S (section 4.3) is handed to the bus
+bridge at S + 1. Let K1 be the first clk edge after S + 1. The register
+storage takes the access at K4, and the bridge takes its response at K5.
+Let Q1 be the first pclk edge after K5. The slave raises ``pready`` at Q4,
+so the access completes at Q5. K1 and Q1 each carry the one-edge
+uncertainty of a synchronizer, and every other edge follows exactly. With
+pclk at 200 MHz and clk at 533.33 MHz an access therefore completes at
+S + 7 in a simulation without metastability, and at S + 7 to S + 9 in
+silicon. The
+hand-over comes later than S + 1 only while the bridge's crossing
+restarts after a reset. An access that starts at R5 is handed over at R6
+or R7, and one that starts at P5 or P6 is handed over at P8.
 
 An access completes with ``pslverr`` high in the cases of the following
 table. It then changes nothing and has no read side effect.
@@ -1396,7 +1522,7 @@ table. It then changes nothing and has no read side effect.
 ====  ========================================================================================
 Case  Access
 ====  ========================================================================================
-1     Any access while the clk domain is in reset as seen on pclk (section 4.3)
+1     An access refused by the clk reset, as section 4.3 defines
 2     An unmapped offset, including the gaps inside blocks and counter index j of 12 and above
 3     A write with ``pstrb`` other than 4'b1111 (partial writes are not supported)
 4     A write to a read-only register
@@ -1794,10 +1920,11 @@ correct.
 | Registers   | Time snapshot in the cycle of a step    | The snapshot holds one cycle's time and  |
 |             |                                         | epoch                                    |
 +-------------+-----------------------------------------+------------------------------------------+
-| APB         | Access while the clk domain is in reset | PSLVERR, no effect (section 4.3)         |
+| APB         | Access in the clk reset window, or      | PSLVERR, no effect remains (section 4.3) |
+|             | waiting for clk when rst_n falls        |                                          |
 +-------------+-----------------------------------------+------------------------------------------+
-| APB         | Write in flight when rst_n or presetn   | Order free, the write may or may not     |
-|             | is asserted                             | take effect                              |
+| APB         | Access in flight when presetn falls     | Dropped without completion, whether it   |
+|             |                                         | took effect is free (section 4.3)        |
 +-------------+-----------------------------------------+------------------------------------------+
 
 18 Errors
