@@ -735,12 +735,13 @@
         sys_rst_bad++;
       end
     end
+    // Zero up to C5, then the word sampled three edges earlier, from C3 on
     if (sys_rst_release_cyc >= 0 && u_s.cycles > sys_rst_release_cyc &&
         u_s.cycles <= sys_rst_release_cyc + 400) begin
-      if (u_s.cycles > sys_rst_release_cyc + 8) begin
-        sys_pass_checked++;
+      sys_pass_checked++;
+      if (u_s.cycles >= sys_rst_release_cyc + 5) begin
         if (pcs != sys_user_hist[3]) sys_pass_bad++;
-      end else if (pcs != '0 && pcs != sys_user_hist[3]) begin
+      end else if (pcs != '0) begin
         sys_pass_bad++;
       end
     end
@@ -1056,16 +1057,15 @@
     if (sys_rst_bad != 0) fail($sformatf("rst_n: %0d cycles of outputs not idle in reset",
                                          sys_rst_bad));
 
-    // Write in the first pclk cycle after the release: refused with no effect,
-    // or done
+    // A write in the first pclk cycle after the release starts at R2 and is
+    // refused with no effect
     u_s.u_apb.apb_write(RegIrqEnable, 32'h5, first_err);
     sys_pclks(1'b1, 12);
     u_s.u_apb.rd(RegIrqEnable, irq_enable);
-    if (irq_enable != (first_err ? 32'h0 : 32'h5)) begin
-      fail($sformatf("rst_n: IRQ_ENABLE %h after a first write with PSLVERR %0d", irq_enable,
-                     first_err));
+    if (!first_err || irq_enable != 0) begin
+      fail($sformatf("rst_n: first write after the release err %0d, IRQ_ENABLE %h after it",
+                     first_err, irq_enable));
     end
-    $display("rst_n: first write after the release %s", first_err ? "refused" : "served");
 
     // Time restarted from 0 in epoch 0 at the release
     u_s.u_apb.rd(RegTimeSecLo, value);
