@@ -1746,6 +1746,8 @@
     end
     if (!got) fail($sformatf("servo not in PHASE (STATUS %h)", value));
     wait_truth(2, 200_000);
-    $display("build: %0d cycles of left-out outputs checked", options_idle_checked);
+    if (!Port1En || !PpsEn) begin
+      $display("build: outputs of left-out features idle in %0d node cycles", options_idle_checked);
+    end
     options_watch = 1'b0;
   endtask
