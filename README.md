@@ -119,6 +119,7 @@ rumur and the OpenROAD flow for ASAP7.
 | `make coverage`                     | Line and branch coverage of the RTL over the suite and unit benches (outside CI)   |
 | `make mutants`                      | Runs the mutant table, or the rows named by `MUTANTS=M01,M02`                      |
 | `make speed`                        | Simulation speed of the two-node bench                                             |
+| `make options`                      | The `build_options` test on every shipped build, each built in its own folder      |
 | `make model`                        | Murphi model checks of the exchange protocol (outside CI)                          |
 | `make synth`                        | Synthesis and timing of the full design on ASAP7                                   |
 
