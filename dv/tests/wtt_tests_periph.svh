@@ -735,21 +735,23 @@
         sys_rst_bad++;
       end
     end
+    // Zero up to C5, then the word sampled three edges earlier, from C3 on
     if (sys_rst_release_cyc >= 0 && u_s.cycles > sys_rst_release_cyc &&
         u_s.cycles <= sys_rst_release_cyc + 400) begin
-      if (u_s.cycles > sys_rst_release_cyc + 8) begin
-        sys_pass_checked++;
+      sys_pass_checked++;
+      if (u_s.cycles >= sys_rst_release_cyc + 5) begin
         if (pcs != sys_user_hist[3]) sys_pass_bad++;
-      end else if (pcs != '0 && pcs != sys_user_hist[3]) begin
+      end else if (pcs != '0) begin
         sys_pass_bad++;
       end
     end
   end
 
-  // Receive outputs of one slave port while its reset is asserted
+  // User receive outputs of the slave node: zero whenever the link is down
   int unsigned sys_rx_bad;
   bit          sys_rx_watch [NumPorts];
   int unsigned sys_link_falls[NumPorts];
+  int unsigned reset_rx_down_cycles;
 
   initial begin
     sys_rx_bad = 0;
@@ -757,44 +759,190 @@
     sys_rx_watch[1] = 1'b0;
     sys_link_falls[0] = 0;
     sys_link_falls[1] = 0;
+    reset_rx_down_cycles = 0;
   end
 
   always @(negedge user_rx_link_up_s[0]) sys_link_falls[0]++;
   always @(negedge user_rx_link_up_s[1]) sys_link_falls[1]++;
 
   always @(posedge rx_clk_s[0]) begin
-    if (sys_rx_watch[0] && (user_rx_link_up_s[0] || user_rx_data_s[0] != 0 ||
-                            user_rx_k_s[0] != 0)) sys_rx_bad++;
+    if (sys_rx_watch[0] && !user_rx_link_up_s[0]) begin
+      reset_rx_down_cycles++;
+      if (user_rx_data_s[0] != 0 || user_rx_k_s[0] != 0) sys_rx_bad++;
+    end
   end
 
   always @(posedge rx_clk_s[1]) begin
-    if (sys_rx_watch[1] && (user_rx_link_up_s[1] || user_rx_data_s[1] != 0 ||
-                            user_rx_k_s[1] != 0)) sys_rx_bad++;
+    if (sys_rx_watch[1] && !user_rx_link_up_s[1]) begin
+      reset_rx_down_cycles++;
+      if (user_rx_data_s[1] != 0 || user_rx_k_s[1] != 0) sys_rx_bad++;
+    end
   end
 
-  task automatic sys_rx_reset(int unsigned p, int unsigned other);
+  // Records of the slave node with their publication time
+  logic [15:0] reset_rec_seq   [$];
+  bit          reset_rec_coarse[$];
+  longint      reset_rec_fs    [$];
+
+  always @(posedge clk_s) begin
+    if (u_s.rec_valid && u_s.rst_n) begin
+      reset_rec_seq.push_back(u_s.rec.seq);
+      reset_rec_coarse.push_back(u_s.rec.coarse);
+      reset_rec_fs.push_back(longint'($time));
+    end
+  end
+
+  // Slave cycles from a release to the arrival of the SYNC of a record
+  function automatic bit reset_sync_after(logic [15:0] seq, longint release_fs,
+                                          output longint cycles);
+    longint      fs;
+    int unsigned b;
+    cycles = 0;
+    if (!lk_rx_mark(0, int'(KIND_SYNC) * 65536 + int'(seq), fs, b)) return 1'b0;
+    cycles = (fs - release_fs) / PeriodFs;
+    return 1'b1;
+  endfunction
+
+  // presetn alone: storage, servo and time base keep running, irq low
+  task automatic reset_apb_alone();
+    logic [31:0] value;
+    logic [31:0] roles;
+    logic [31:0] cal;
+    logic [31:0] count0;
+    logic        err;
+    logic [7:0]  epoch;
+    u_s.u_apb.rd(RegRoles, roles);
+    u_s.u_apb.rd(RegCalBase + CalActiveRx, cal);
+    u_s.u_apb.read_count(0, CountExchangeOk, count0);
+    u_s.u_apb.wr(RegIrqEnable, 32'h1 << IrqLinkUp);
+    sys_pclks(1'b1, 8);
+    if (!u_s.irq) fail("presetn: irq not raised before the reset");
+    epoch = now_s.epoch;
+    u_s.presetn = 1'b0;
+    sys_pclks(1'b1, 2);
+    if (u_s.irq) fail("presetn: irq high during the reset");
+    sys_pclks(1'b1, 20);
+    if (u_s.irq) fail("presetn: irq high during the reset");
+
+    // Access in the first pclk cycle after the release is served normally
+    u_s.presetn = 1'b1;
+    u_s.u_apb.apb_write(RegIrqEnable, 32'h0, err);
+    if (err) fail("presetn: write in the first cycle after the reset gave PSLVERR");
+    u_s.u_apb.apb_read(RegRoles, value, err);
+    if (err || value != roles) fail($sformatf("presetn: ROLES read %h err %0d, expected %h", value,
+                                              err, roles));
+    u_s.u_apb.rd(RegIrqEnable, value);
+    if (value != 0) fail($sformatf("presetn: IRQ_ENABLE %h after its write of 0", value));
+    u_s.u_apb.rd(RegCalBase + CalActiveRx, value);
+    if (value != cal) fail("presetn: calibration changed");
+    u_s.u_apb.read_count(0, CountExchangeOk, value);
+    if (value < count0) fail("presetn: exchange_ok went back");
+    wait_truth(2, 3 * SysIntervalCycles);
+    if (now_s.epoch != epoch) fail("presetn: the time base stepped");
+  endtask
+
+  // dmtd_rst_n alone: results invalid from the next edge until a full new
+  // window, stamps coarse meanwhile, exchanges go on
+  task automatic reset_helper_alone();
+    logic [31:0] value;
+    logic        err;
+    logic [7:0]  epoch;
+    longint      assert_fs;
+    longint      release_fs;
+    longint      release_cyc;
+    longint      valid_cyc;
+    longint      window;
+    longint      cycles;
+    int unsigned first;
+    int unsigned coarse;
+    int unsigned checked;
+    int          avg;
+    epoch = now_s.epoch;
+    wait_marker(0, 6, 3 * SysIntervalCycles);
+    first = reset_rec_seq.size();
+    u_s.dmtd_rst_n = 1'b0;
+    assert_fs = longint'($time);
+    sys_cycles(1'b1, 20);
+    sys_status(value);
+    if (value[5:2] != 4'b0) fail($sformatf("dmtd_rst_n: STATUS %h shows valid DDMTD results", value));
+    wait_recs(3, 4 * SysIntervalCycles);
+
+    // Access in the first pclk cycle after the release, then the first valid window
+    @(posedge u_s.pclk);
+    u_s.dmtd_rst_n = 1'b1;
+    release_fs = longint'($time);
+    release_cyc = u_s.cycles;
+    u_s.u_apb.apb_read(RegId, value, err);
+    if (err || value != IdValue) fail($sformatf("dmtd_rst_n: first read %h err %0d", value, err));
+    valid_cyc = -1;
+    while (u_s.cycles - release_cyc < 400_000) begin
+      sys_status(value);
+      if (value[4]) begin
+        valid_cyc = u_s.cycles - release_cyc;
+        break;
+      end
+      sys_cycles(1'b1, 50);
+    end
+    avg = (ddmtd_avg_log2 >= 0) ? ddmtd_avg_log2 : ((15 - Log2N > 7) ? 7 : 15 - Log2N);
+    window = (longint'(1) << avg) * ((longint'(1) << Log2N) + 1);
+    $display("dmtd_rst_n: frequency valid %0d cycles after the release, window %0d cycles",
+             valid_cyc, window);
+    if (valid_cyc < 0) fail("dmtd_rst_n: frequency error never valid again");
+    else if (valid_cyc < window * 95 / 100) fail("dmtd_rst_n: valid again before a full window");
+
+    // Every record whose SYNC arrived while the phase was invalid is coarse
+    wait_phase_valid(0, 400_000);
+    wait_truth(2, 6 * SysIntervalCycles);
+    coarse = 0;
+    checked = 0;
+    for (int i = first; i < reset_rec_seq.size(); i++) begin
+      if (!reset_sync_after(reset_rec_seq[i], assert_fs, cycles)) continue;
+      if (cycles < 20 || cycles > (release_fs - assert_fs) / PeriodFs + valid_cyc - 200) continue;
+      checked++;
+      if (reset_rec_coarse[i]) coarse++;
+      else fail($sformatf("dmtd_rst_n: record seq %0d is fine with the phase invalid",
+                          reset_rec_seq[i]));
+    end
+    $display("dmtd_rst_n: %0d records with the phase invalid, %0d coarse", checked, coarse);
+    if (checked < 2) fail("dmtd_rst_n: too few records while the phase was invalid");
+    if (now_s.epoch != epoch) fail("dmtd_rst_n: the time base stepped");
+  endtask
+
+  // rx_rst_n[p] alone, on port 0 while the FOLLOW_UP of an open exchange is
+  // in assembly or in its crossing
+  task automatic reset_receive_alone(int unsigned p, int unsigned other);
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int unsigned o0[NumCounts];
     int unsigned o1[NumCounts];
     int unsigned falls_other;
+    int unsigned first;
+    int unsigned coarse;
+    int unsigned fine;
+    logic [31:0] value;
+    logic        err;
+    longint      assert_fs;
     longint      release_fs;
     longint      start;
+    longint      cycles;
     read_counts(1'b1, p, c0);
     read_counts(1'b1, other, o0);
     falls_other = sys_link_falls[other];
-    // Port 0: reset with the exchange of the SYNC just received open
     if (p == 0) begin
       wait_marker(0, 6, 3 * SysIntervalCycles);
-      sys_cycles(1'b1, 200);
+      sys_cycles(1'b1, 30);
     end
+    first = reset_rec_seq.size();
     u_s.rx_rst_n[p] = 1'b0;
-    repeat (4) @(posedge rx_clk_s[p]);
-    sys_rx_watch[p] = 1'b1;
+    assert_fs = longint'($time);
     repeat (200) @(posedge rx_clk_s[p]);
-    sys_rx_watch[p] = 1'b0;
+
+    // Access in the first pclk cycle after the release sees the link down
+    @(posedge u_s.pclk);
     u_s.rx_rst_n[p] = 1'b1;
     release_fs = longint'($time);
+    u_s.u_apb.apb_read(RegStatus, value, err);
+    if (err) fail($sformatf("rx_rst_n[%0d]: first read after the release gave PSLVERR", p));
 
     // Words from the first cycle after the reset bring the link back
     start = u_s.cycles;
@@ -810,6 +958,11 @@
                      c1[CountLinkDown] - c0[CountLinkDown]));
     end
     if (p == 0) check_count_delta("freed", c0[CountFreed], c1[CountFreed], 1);
+    foreach (c0[j]) begin
+      if ((j == CountMsgBad || j == CountCodeError || j == CountEventDrop) && c1[j] != c0[j]) begin
+        fail($sformatf("rx_rst_n[%0d]: counter %0d moved, a drop in the reset was counted", p, j));
+      end
+    end
     if (sys_link_falls[other] != falls_other) fail($sformatf("rx_rst_n[%0d]: port %0d link fell",
                                                                p, other));
     for (int j = 0; j < NumCounts; j++) begin
@@ -817,17 +970,190 @@
         fail($sformatf("rx_rst_n[%0d]: port %0d counter %0d moved", p, other, j));
       end
     end
+    if (p != 0) return;
+
+    // Port 0 stamps coarse for the 65535-cycle holdoff, fine after it
+    wait_truth(2, 8 * SysIntervalCycles);
+    coarse = 0;
+    fine = 0;
+    for (int i = first; i < reset_rec_seq.size(); i++) begin
+      bit known;
+      known = reset_sync_after(reset_rec_seq[i], release_fs, cycles);
+      if (!known) continue;
+      if (cycles < 0) begin
+        if (reset_rec_fs[i] - release_fs > 700 * PeriodFs) begin
+          fail($sformatf("rx_rst_n[0]: record seq %0d from before the reset", reset_rec_seq[i]));
+        end
+      end else if (cycles < 65535 - 60) begin
+        if (reset_rec_coarse[i]) coarse++;
+        else fail($sformatf("rx_rst_n[0]: record seq %0d fine %0d cycles after the release",
+                            reset_rec_seq[i], cycles));
+      end else if (cycles > 65535 + 60) begin
+        if (!reset_rec_coarse[i]) fine++;
+        else fail($sformatf("rx_rst_n[0]: record seq %0d coarse %0d cycles after the release",
+                            reset_rec_seq[i], cycles));
+      end
+    end
+    $display("rx_rst_n[0]: %0d coarse records in the holdoff, %0d fine after it", coarse, fine);
+    if (coarse < 2 || fine < 1) fail("rx_rst_n[0]: too few records around the holdoff");
+  endtask
+
+  // Register offsets and reset values of the Interface Specification, section 15.2
+  typedef struct {
+    logic [AddrWidth-1:0] addr;
+    logic [31:0]          mask;
+    logic [31:0]          value;
+  } reset_value_t;
+
+  // rst_n alone: accesses refused, outputs idle, rx side and links untouched,
+  // defaults and time 0 after it
+  task automatic reset_local_alone();
+    reset_value_t defaults[$];
+    logic [31:0]  value;
+    logic [31:0]  irq_enable;
+    logic         err;
+    logic         first_err;
+    int unsigned  errs;
+    int unsigned  falls[NumPorts];
+    int unsigned  modes[NumEvents];
+    int           avg;
+    longint       done_cyc;
+    longint       ticks;
+    wtt_time_t    t;
+    avg = (15 - Log2N > 7) ? 7 : 15 - Log2N;
+
+    // One event waits in a FIFO
+    modes = '{1, 1, 1, 1};
+    sys_ev_config(1'b1, modes, 1'b1);
+    u_s.ev_in[0] = !u_s.ev_in[0];
+    sys_cycles(1'b1, 10);
+    sys_expect_reg(1'b1, RegEventBase + EvStatus, 32'hF, u_s.ev_in[0] ? 32'h1 : 32'h0,
+                   "EVENT_STATUS before the reset");
+
+    wait_marker(0, 6, 3 * SysIntervalCycles);
+    falls = sys_link_falls;
+    sys_rst_watch = 1'b1;
+    u_s.rst_n = 1'b0;
+    sys_pclks(1'b1, 12);
+    errs = 0;
+    for (int j = 0; j < 4; j++) begin
+      u_s.u_apb.apb_read(RegId, value, err);
+      errs += err;
+      if (err && value != 0) fail("rst_n: a read with PSLVERR returned data");
+      u_s.u_apb.apb_write(RegRoles, 32'h1, err);
+      errs += err;
+    end
+    if (errs != 8) fail($sformatf("rst_n: %0d of 8 accesses during the reset without PSLVERR",
+                                  8 - errs));
+    for (int j = 0; j < 4; j++) begin
+      u_s.ev_in[1] = !u_s.ev_in[1];
+      sys_cycles(1'b1, 5);
+    end
+    sys_cycles(1'b1, 60);
+    @(negedge clk_s);
+    u_s.rst_n = 1'b1;
+    sys_rst_release_cyc = u_s.cycles;
+    sys_rst_watch = 1'b0;
+    if (sys_rst_bad != 0) fail($sformatf("rst_n: %0d cycles of outputs not idle in reset",
+                                         sys_rst_bad));
+
+    // A write in the first pclk cycle after the release starts at R2 and is
+    // refused with no effect
+    u_s.u_apb.apb_write(RegIrqEnable, 32'h5, first_err);
+    sys_pclks(1'b1, 12);
+    u_s.u_apb.rd(RegIrqEnable, irq_enable);
+    if (!first_err || irq_enable != 0) begin
+      fail($sformatf("rst_n: first write after the release err %0d, IRQ_ENABLE %h after it",
+                     first_err, irq_enable));
+    end
+
+    // Time restarted from 0 in epoch 0 at the release
+    u_s.u_apb.rd(RegTimeSecLo, value);
+    done_cyc = u_s.cycles;
+    t.sec[31:0] = value;
+    u_s.u_apb.rd(RegTimeSecHi, value);
+    t.sec[47:32] = value[15:0];
+    u_s.u_apb.rd(RegTimeNs, value);
+    t.ns = value[NsWidth-1:0];
+    u_s.u_apb.rd(RegTimeFrac, value);
+    t.frac = value[FracWidth-1:0];
+    ticks = (longint'(t.ns) * 65536 + longint'(t.frac)) / longint'(PeriodLsb);
+    if (t.sec != 0 || value[23:16] != 0 ||
+        (longint'(t.ns) * 65536 + longint'(t.frac)) % longint'(PeriodLsb) != 0 ||
+        ticks > done_cyc - sys_rst_release_cyc || ticks < done_cyc - sys_rst_release_cyc - 40) begin
+      fail($sformatf("rst_n: time %0d s %0d ns %0d frac epoch %0d read %0d cycles after release",
+                     t.sec, t.ns, t.frac, value[23:16], done_cyc - sys_rst_release_cyc));
+    end
+
+    // Registers at their reset values, FIFOs and counters empty
+    defaults = '{
+        '{12'h000, 32'hFFFF_FFFF, 32'h5754_5443},
+        '{12'h004, 32'hFFFF_FFFF, 32'h0001_0000},
+        '{12'h00C, 32'hFFFF_FFFF, 32'h0000_0000},
+        '{12'h010, 32'hFFFF_FFFF, 32'h0000_0000},
+        '{12'h014, 32'hFFFF_FFFF, 32'd17},
+        '{12'h018, 32'hFFFF_FFFF, 32'h0008_0000},
+        '{12'h01C, 32'hFFFF_FFFF, 32'd1_000_000},
+        '{12'h020, 32'hFFFF_FFFF, 32'h0001_0410},
+        '{12'h024, 32'hFFFF_FFFF, {16'h0, 8'd255, 8'(avg)}},
+        '{12'h028, 32'hFF01_F7C3, 32'h0000_0003},
+        '{12'h040, 32'hFFFF_FFFF, 32'h0},
+        '{12'h044, 32'hFFFF_FFFF, 32'h0},
+        '{12'h048, 32'hFFFF_FFFF, 32'h0},
+        '{12'h050, 32'hFFFF_FFFF, 32'h0},
+        '{12'h054, 32'hFFFF_FFFF, 32'h0},
+        '{12'h058, 32'hFFFF_FFFF, 32'h0},
+        '{12'h080, 32'hFFFF_FFFF, 32'h0000_0000},
+        '{12'h084, 32'hFFFF_FFFF, 32'h0007_6D60},
+        '{12'h088, 32'hFFFF_FFFF, 32'h0003_BAAB},
+        '{12'h08C, 32'hFFFF_FFFF, 32'h0007_D555},
+        '{12'h090, 32'hFFFF_FFFF, 32'h0010_0000},
+        '{12'h094, 32'hFFFF_FFFF, 32'h0080_0000},
+        '{12'h098, 32'hFFFF_FFFF, 32'h0000_0800},
+        '{12'h09C, 32'hFFFF_FFFF, 32'h0000_4000},
+        '{12'h0A0, 32'hFFFF_FFFF, 32'h0010_0000},
+        '{12'h0A4, 32'hFFFF_FFFF, 32'h0404_1003},
+        '{12'h0A8, 32'hFFFF_FFFF, 32'd8},
+        '{12'h0AC, 32'hFFFF_FFFF, 32'h0008_0000},
+        '{12'h0B0, 32'hFFFF_FFFF, 32'h0008_0000},
+        '{12'h0B4, 32'hFFFF_FFFF, 32'h8000_0000},
+        '{12'h0B8, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0BC, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0D0, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0D8, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0E0, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0E4, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0E8, 32'hFFFF_FFFF, 32'h0},
+        '{12'h0F0, 32'hFFFF_FFFF, 32'd53333},
+        '{12'h0F4, 32'hFFFF_FFFF, 32'h55},
+        '{12'h100, 32'hFFFF_FFFF, 32'h0},
+        '{12'h10C, 32'hFFFF_FFFF, 32'h0},
+        '{12'h12C, 32'hFFFF_FFFF, 32'h0},
+        '{12'h200, 32'hFFFF_FFFF, 32'h0},
+        '{12'h220, 32'hFFFF_FFFF, 32'h0},
+        '{12'h240, 32'hFFFF_FFFF, 32'h0},
+        '{12'h260, 32'hFFFF_FFFF, 32'h0}
+    };
+    for (int j = 0; j < 8; j++) defaults.push_back('{12'h180 + 12'(4 * j), 32'hFFFF_FFFF, 32'h0});
+    defaults.push_back('{12'h1AC, 32'hFFFF_FFFF, 32'h0});
+    foreach (defaults[i]) begin
+      sys_expect_reg(1'b1, defaults[i].addr, defaults[i].mask, defaults[i].value,
+                     $sformatf("rst_n: register %h", defaults[i].addr));
+    end
+
+    // The receive side kept its links through the reset
+    if (sys_link_falls != falls) fail("rst_n: a receive link fell with the clk reset alone");
+    sys_cycles(1'b1, 400);
+    $display("rst_n: %0d pass-through cycles checked after the release, %0d wrong",
+             sys_pass_checked, sys_pass_bad);
+    if (sys_pass_bad != 0 || sys_pass_checked < 300) fail("rst_n: transmit pass-through broken");
+    sys_rst_release_cyc = -1;
+    u_s.u_apb.wr(RegIrqEnable, 32'h0);
+    configure_node(1'b1, 0);
+    wait_truth(2, 300_000);
   endtask
 
   task automatic test_reset_each_domain();
-    logic [31:0] value;
-    logic [31:0] roles;
-    logic [31:0] cal;
-    logic        err;
-    int unsigned errs;
-    int unsigned recs0;
-    wtt_time_t   t;
-    logic [7:0]  epoch;
     watchdog_cycles = 4_000_000;
     quiet_clocks();
     u_s.u_vcxo.start_ppm = 0.3;
@@ -840,100 +1166,25 @@
     wait_link(0, 200_000);
     wait_link(1, 200_000);
     for (int id = 0; id < 4; id++) tr_set(id, 30, 1'b0);
+    sys_rx_watch[0] = 1'b1;
+    sys_rx_watch[1] = 1'b1;
     wait_phase_valid(0, 400_000);
     wait_truth(2, 400_000);
 
-    // presetn: storage and time base keep running, first access served
-    u_s.u_apb.rd(RegRoles, roles);
-    u_s.u_apb.rd(RegCalBase + CalActiveRx, cal);
-    u_s.u_apb.wr(RegIrqEnable, 32'h1 << IrqLinkUp);
-    sys_pclks(1'b1, 8);
-    if (!u_s.irq) fail("presetn: irq not raised before the reset");
-    epoch = now_s.epoch;
-    u_s.presetn = 1'b0;
-    sys_pclks(1'b1, 2);
-    if (u_s.irq) fail("presetn: irq high during the reset");
-    sys_pclks(1'b1, 20);
-    u_s.presetn = 1'b1;
-    u_s.u_apb.apb_read(RegRoles, value, err);
-    if (err || value != roles) fail($sformatf("presetn: first read %h err %0d, expected %h", value,
-                                              err, roles));
-    u_s.u_apb.rd(RegCalBase + CalActiveRx, value);
-    if (value != cal) fail("presetn: calibration changed");
-    recs0 = recs_seen;
-    wait_truth(2, 3 * SysIntervalCycles);
-    if (now_s.epoch != epoch) fail("presetn: the time base stepped");
-    u_s.u_apb.wr(RegIrqEnable, 32'h0);
-
-    // dmtd_rst_n: results invalid, stamps coarse, back after a window
-    u_s.dmtd_rst_n = 1'b0;
-    sys_cycles(1'b1, 20);
-    sys_status(value);
-    if (value[5:2] != 4'b0) fail($sformatf("dmtd_rst_n: STATUS %h shows valid DDMTD results", value));
-    recs0 = recs_coarse;
-    wait_recs(2, 3 * SysIntervalCycles);
-    if (recs_coarse - recs0 < 1) fail("dmtd_rst_n: records not coarse during the reset");
-    u_s.dmtd_rst_n = 1'b1;
-    u_s.u_apb.rd(RegId, value);
-    if (value != IdValue) fail("dmtd_rst_n: first read after the reset wrong");
-    wait_phase_valid(0, 400_000);
-    wait_truth(2, 6 * SysIntervalCycles);
-    if (now_s.epoch != epoch) fail("dmtd_rst_n: the time base stepped");
-
-    // Each receive reset alone
-    sys_rx_reset(0, 1);
-    if (sys_rx_bad != 0) fail($sformatf("rx_rst_n[0]: %0d cycles of user output during reset",
-                                        sys_rx_bad));
+    reset_apb_alone();
+    reset_helper_alone();
+    reset_receive_alone(0, 1);
     wait_truth(2, 200_000);
-    sys_rx_reset(1, 0);
-    if (sys_rx_bad != 0) fail($sformatf("rx_rst_n[1]: %0d cycles of user output during reset",
-                                        sys_rx_bad));
+    reset_receive_alone(1, 0);
     wait_truth(2, 4 * SysIntervalCycles);
     check_traffic(1, 1);
     check_traffic(2, 1);
     check_traffic(3, 1);
-
-    // rst_n: accesses refused, outputs idle, defaults after, pass-through at once
-    wait_marker(0, 6, 3 * SysIntervalCycles);
-    sys_rst_watch = 1'b1;
-    u_s.rst_n = 1'b0;
-    sys_pclks(1'b1, 12);
-    errs = 0;
-    for (int j = 0; j < 4; j++) begin
-      u_s.u_apb.apb_read(RegId, value, err);
-      errs += err;
-      u_s.u_apb.apb_write(RegRoles, 32'h1, err);
-      errs += err;
-    end
-    if (errs != 8) fail($sformatf("rst_n: %0d of 8 accesses during the reset without PSLVERR",
-                                  8 - errs));
-    sys_cycles(1'b1, 100);
-    @(negedge clk_s);
-    u_s.rst_n = 1'b1;
-    sys_rst_release_cyc = u_s.cycles;
-    sys_rst_watch = 1'b0;
-    if (sys_rst_bad != 0) fail($sformatf("rst_n: %0d cycles of outputs not idle in reset",
-                                         sys_rst_bad));
-    u_s.u_apb.apb_read(RegId, value, err);
-    if (!err && value != IdValue) fail($sformatf("rst_n: first read returned %h", value));
-    sys_pclks(1'b1, 12);
-    u_s.u_apb.rd(RegId, value);
-    if (value != IdValue) fail("rst_n: ID wrong after the reset");
-    u_s.u_apb.rd(RegRoles, value);
-    if (value != 0) fail($sformatf("rst_n: ROLES %h after the reset", value));
-    u_s.u_apb.rd(RegSyncCfg, value);
-    if (value != 17) fail($sformatf("rst_n: SYNC_CFG %0d after the reset", value));
-    u_s.u_apb.tt_read_time(t, epoch);
-    if (epoch != 0 || t.sec != 0 || t.ns > 100_000) begin
-      fail($sformatf("rst_n: time %0d s %0d ns epoch %0d after the reset", t.sec, t.ns, epoch));
-    end
-    sys_cycles(1'b1, 400);
-    $display("rst_n: %0d pass-through cycles checked after the release, %0d wrong",
-             sys_pass_checked, sys_pass_bad);
-    if (sys_pass_bad != 0 || sys_pass_checked < 300) fail("rst_n: transmit pass-through broken");
-    sys_rst_release_cyc = -1;
-    configure_node(1'b1, 0);
-    wait_truth(2, 300_000);
+    reset_local_alone();
+    $display("receive outputs checked in %0d cycles with the link down, %0d not zero",
+             reset_rx_down_cycles, sys_rx_bad);
+    if (sys_rx_bad != 0) fail("user receive outputs not zero with the link down");
+    if (reset_rx_down_cycles < 400) fail("too few cycles with the link down were checked");
     check_traffic(0, 1);
   endtask
 
@@ -1149,6 +1400,8 @@
     if (!err) fail("roles: both SLAVE accepted");
     u_s.u_apb.apb_write(RegRoles, 32'hE, err);
     if (!err) fail("roles: a field of 3 accepted");
+    u_s.u_apb.apb_write(RegRoles, 32'h7, err);
+    if (!err) fail("roles: a port 0 field of 3 accepted");
     u_s.u_apb.rd(RegRoles, value);
     if (value != roles_before) fail($sformatf("roles: refused writes changed ROLES to %h", value));
     u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_DISABLED, err);
@@ -1162,6 +1415,130 @@
     u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_DISABLED, err);
   endtask
 
+  // A role write that takes the slave port away frees its entries and gives
+  // HOLDOVER; the slave role back leaves it
+  task automatic sys_collide_role_loss();
+    logic [31:0] status;
+    logic        err;
+    int unsigned c0[NumCounts];
+    int unsigned c1[NumCounts];
+    read_counts(1'b1, 0, c0);
+    wait_marker(0, 6, 3 * SysIntervalCycles);
+    sys_cycles(1'b1, 40);
+    u_s.u_apb.tt_set_roles(ROLE_DISABLED, ROLE_DISABLED, err);
+    if (err) fail("role loss: DISABLED, DISABLED refused");
+    sys_cycles(1'b1, 100);
+    sys_status(status);
+    if (!status[8] || status[14:12] != 3'(SERVO_HOLDOVER) || status[7:6] != 2'b00) begin
+      fail($sformatf("role loss: STATUS %h, expected HOLDOVER with the lock flags low", status));
+    end
+    read_counts(1'b1, 0, c1);
+    check_count_delta("freed", c0[CountFreed], c1[CountFreed], 1);
+    u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_DISABLED, err);
+    if (err) fail("role loss: SLAVE, DISABLED refused");
+    sys_cycles(1'b1, 100);
+    sys_status(status);
+    if (status[8] || !(status[14:12] inside {3'(SERVO_FREQ), 3'(SERVO_STEP)}) ||
+        status[6] != (status[14:12] == 3'(SERVO_STEP))) begin
+      fail($sformatf("role loss: STATUS %h after the slave role came back", status));
+    end
+  endtask
+
+  // STEP_CMD of 3 and DAC_MANUAL while the servo runs
+  task automatic sys_collide_registers();
+    logic [31:0] cmd_old;
+    logic [31:0] value;
+    logic        err;
+    logic [7:0]  epoch;
+    int unsigned manual_seen;
+    u_s.u_apb.rd(RegStepCmd, cmd_old);
+    epoch = now_s.epoch;
+    u_s.u_apb.apb_write(RegStepCmd, 32'h3, err);
+    if (!err) fail("registers: STEP_CMD of 3 accepted");
+    sys_cycles(1'b1, 40);
+    u_s.u_apb.rd(RegStepCmd, value);
+    if (value != cmd_old) fail($sformatf("registers: STEP_CMD %h after a refused write, was %h",
+                                         value, cmd_old));
+    if (now_s.epoch != epoch) fail("registers: a refused STEP_CMD stepped the time");
+
+    // The manual word is stored and left alone while SERVO_EN is set
+    u_s.u_apb.wr(RegDacManual, 32'h12345);
+    manual_seen = 0;
+    for (int j = 0; j < 4000; j++) begin
+      @(negedge clk_s);
+      if (u_s.dac_word == 20'h12345) manual_seen++;
+    end
+    u_s.u_apb.rd(RegDacManual, value);
+    if (value != 32'h12345) fail($sformatf("registers: DAC_MANUAL reads %h", value));
+    u_s.u_apb.rd(RegDacWord, value);
+    if (manual_seen != 0 || value == 32'h12345) fail("registers: the word took DAC_MANUAL");
+    u_s.u_apb.wr(RegDacManual, 32'h80000);
+  endtask
+
+  // A register step on the master while its slew runs: the deviations add up
+  // to the slew total plus the step
+  task automatic sys_collide_slew_step();
+    localparam longint Total = 300_000;
+    localparam longint Amount = 200_000;
+    longint      c0;
+    longint      c1;
+    wide_t       t0;
+    wide_t       t1;
+    wide_t       deviation;
+    logic [31:0] status;
+    logic [31:0] cmd;
+    u_m.u_apb.wr(RegStepSecLo, 32'h0);
+    u_m.u_apb.wr(RegStepSecHi, 32'h0);
+    u_m.u_apb.wr(RegStepSubLo, 32'(Amount));
+    u_m.u_apb.wr(RegStepSubHi, 32'h0);
+    u_m.u_apb.wr(RegSlewRate, 32'd1000);
+    @(negedge clk_m);
+    c0 = u_m.cycles;
+    t0 = to_lsb(now_m.value);
+    u_m.u_apb.wr(RegSlewTotal, 32'(Total));
+    u_m.u_apb.wr(RegStepCmd, 32'h1);
+    u_m.u_apb.rd(RegStatus, status);
+    if (!status[16]) fail("slew and step: the slew ended before the step");
+    sys_cycles(1'b0, 600);
+    u_m.u_apb.rd(RegStatus, status);
+    u_m.u_apb.rd(RegStepCmd, cmd);
+    if (status[16] || cmd[2:0] != 3'b100) begin
+      fail($sformatf("slew and step: STATUS %h STEP_CMD %h at the end", status, cmd));
+    end
+    @(negedge clk_m);
+    c1 = u_m.cycles;
+    t1 = to_lsb(now_m.value);
+    deviation = t1 - t0 - wide_t'(c1 - c0) * wide_t'(PeriodLsb);
+    $display("slew and step: time moved %0d LSB beyond its periods, expected %0d", deviation,
+             Total + Amount);
+    if (deviation != wide_t'(Total + Amount)) fail("slew and step: amounts lost or doubled");
+  endtask
+
+  // Push and pop in one cycle with room in the FIFO: pushes every cycle for
+  // six cycles, placed around the pop at a sweep of offsets
+  task automatic sys_ev_push_pop_room(bit node, int unsigned i);
+    logic           valid;
+    wtt_event_cap_t cap;
+    sys_ev_t        head;
+    for (int offset = 0; offset < 36; offset += 4) begin
+      sys_ev_toggle(node, i);
+      sys_cycles(node, 10);
+      head = sys_ev_pend[node][i].pop_front();
+      fork
+        begin
+          sys_cycles(node, offset);
+          repeat (6) sys_ev_toggle(node, i);
+        end
+        sys_ev_pop(node, i, valid, cap);
+      join
+      sys_cycles(node, 10);
+      if (!valid) fail($sformatf("push and pop with room, offset %0d: the pop found nothing",
+                                 offset));
+      else void'(sys_ev_match(node, head, cap, "push and pop with room: popped head"));
+      sys_ev_drain(node, i, $sformatf("push and pop with room, offset %0d", offset));
+    end
+  endtask
+
   task automatic test_collisions();
     int unsigned modes[NumEvents];
     bit          got;
@@ -1173,15 +1550,63 @@
     sys_collide_roles();
     sys_collide_commit();
     sys_collide_steps();
+    sys_collide_registers();
+    sys_collide_slew_step();
+    sys_collide_role_loss();
     modes = '{3, 3, 3, 3};
     sys_ev_config(1'b1, modes, 1'b1);
     sys_ev_push_pop_full(1'b1, 1);
+    sys_ev_push_pop_room(1'b1, 2);
   endtask
 
   // ===========================================================================
-  // build_options: smoke test of each shipped build
+  // build_options: what each shipped build shows at its ports and registers
   // ===========================================================================
 
+  localparam logic [AddrWidth-1:0] OptRegFreq0 = 12'h038;
+  localparam logic [AddrWidth-1:0] OptRegFreq1 = 12'h03C;
+
+  // Outputs of left-out features on both nodes, in every cycle of the test
+  bit          options_watch;
+  int unsigned options_idle_checked;
+  int unsigned options_idle_bad;
+
+  initial begin
+    options_watch = 1'b0;
+    options_idle_checked = 0;
+    options_idle_bad = 0;
+  end
+
+  function automatic void options_idle_check(bit node);
+    bit bad;
+    bad = 1'b0;
+    if (!Port1En) begin
+      if (node) begin
+        bad |= pcs_tx_data_s[1] != 0 || pcs_tx_k_s[1] != 0 || user_rx_link_up_s[1];
+        bad |= user_rx_data_s[1] != 0 || user_rx_k_s[1] != 0;
+      end else begin
+        bad |= pcs_tx_data_m[1] != 0 || pcs_tx_k_m[1] != 0 || user_rx_link_up_m[1];
+        bad |= user_rx_data_m[1] != 0 || user_rx_k_m[1] != 0;
+      end
+    end
+    if (!PpsEn) begin
+      if (node) bad |= u_s.pps_out || u_s.pps_delay_code != 0;
+      else bad |= u_m.pps_out || u_m.pps_delay_code != 0;
+    end
+    options_idle_checked++;
+    if (bad) begin
+      options_idle_bad++;
+      if (options_idle_bad <= 4) begin
+        fail($sformatf("%s node: an output of a left-out feature is not idle",
+                       node ? "slave" : "master"));
+      end
+    end
+  endfunction
+
+  always @(negedge clk_m) if (options_watch) options_idle_check(1'b0);
+  always @(negedge clk_s) if (options_watch) options_idle_check(1'b1);
+
+  // Write and read back a register of a left-out feature
   task automatic sys_absent_reg(bit node, logic [AddrWidth-1:0] addr, string what);
     logic [31:0] value;
     logic        err;
@@ -1192,99 +1617,137 @@
                                           value, err));
   endtask
 
-  task automatic test_build_options();
-    bit          port1;
-    bit          pps;
-    bit          events;
+  task automatic sys_expect_reg(bit node, logic [AddrWidth-1:0] addr, logic [31:0] mask,
+                                logic [31:0] expected, string what);
     logic [31:0] value;
-    logic [31:0] expect_features;
     logic        err;
-    watchdog_cycles = 1_500_000;
-    port1 = u_m.u_dut.Port1En;
-    pps = u_m.u_dut.PpsEn;
-    events = u_m.u_dut.EventsEn;
-    expect_features = {20'h0, 4'(Log2N), 5'h0, events, pps, port1};
-    $display("build: Port1En %0d PpsEn %0d EventsEn %0d Log2N %0d", port1, pps, events, Log2N);
-    quiet_clocks();
-    bring_up(0, 1_000_000_000, 1_000_000_000);
-    for (int n = 0; n < 2; n++) begin
-      sys_rd(n[0], RegFeatures, value);
-      if (value != expect_features) fail($sformatf("FEATURES %h, expected %h", value,
-                                                   expect_features));
-      sys_rd(n[0], RegId, value);
-      if (value != IdValue) fail("ID wrong");
+    sys_access(node, addr, 1'b0, 32'h0, value, err);
+    if (err || (value & mask) != expected) begin
+      fail($sformatf("%s node: %s reads %h (mask %h) err %0d, expected %h",
+                     node ? "slave" : "master", what, value, mask, err, expected));
     end
+  endtask
+
+  task automatic test_build_options();
+    logic [31:0] value;
+    logic [31:0] features;
+    logic        err;
+    int unsigned avg_reset;
+    int unsigned rises;
+    bit          got;
+    watchdog_cycles = (Log2N > 10) ? 1_400_000 : 700_000;
+    options_watch = 1'b1;
+    features = {20'h0, 4'(Log2N), 5'h0, EventsEn, PpsEn, Port1En};
+    avg_reset = (15 - Log2N > 7) ? 7 : 15 - Log2N;
+    $display("build: Port1En %0d PpsEn %0d EventsEn %0d DdmtdLog2N %0d", Port1En, PpsEn, EventsEn,
+             Log2N);
+
+    // Links run on both ports, so a left-out port sees live inputs
+    quiet_clocks();
+    u_s.u_vcxo.start_ppm = 0.2;
+    xport = 0;
+    setup_links(0, 1_000_000_000, 1_000_000_000, 1'b1);
+    calib_from_links(0);
+    release_resets();
+    for (int id = 0; id < 4; id++) tr_set(id, 30, 1'b0);
+
+    // Reset values that depend on the build
+    for (int n = 0; n < 2; n++) begin
+      sys_expect_reg(n[0], RegFeatures, '1, features, "FEATURES");
+      sys_expect_reg(n[0], RegDdmtdCfg, '1, {16'h0, 8'd255, 8'(avg_reset)}, "DDMTD_CFG");
+      sys_expect_reg(n[0], RegEventCfg, '1, EventsEn ? 32'h55 : 32'h0, "EVENT_CFG");
+      sys_expect_reg(n[0], RegPpsCfg, '1, PpsEn ? 32'd53333 : 32'd0, "PPS_CFG");
+      sys_expect_reg(n[0], RegId, '1, IdValue, "ID");
+    end
+
+    // Port 0 exchanges, port 1 link alone
+    configure_node(1'b0, 0);
+    configure_node(1'b1, 0);
+    wait_link(0, 200_000);
+    if (Port1En) wait_link(1, 200_000);
     wait_phase_valid(0, 400_000);
     wait_truth(3, 400_000);
 
     // Port 1
-    if (!port1) begin
-      for (int j = 0; j < 7; j++) sys_absent_reg(1'b1, RegCalBase + RegCalStride + 12'(4 * j),
-                                                 "Port1En 0");
-      for (int j = 0; j < NumCounts; j++) begin
-        sys_rd(1'b1, RegCountBase + RegCountStride + 12'(4 * j), value);
-        if (value != 0) fail($sformatf("Port1En 0: port 1 counter %0d reads %h", j, value));
+    if (!Port1En) begin
+      for (int j = 0; j < 7; j++) begin
+        sys_absent_reg(1'b1, RegCalBase + RegCalStride + 12'(4 * j), "Port1En 0");
       end
-      u_s.u_apb.access(RegRoles, 1'b1, {28'h0, ROLE_MASTER, ROLE_SLAVE}, value, err);
-      u_s.u_apb.rd(RegRoles, value);
-      if (value[3:2] != 0) fail($sformatf("Port1En 0: port 1 role reads %0d", value[3:2]));
-      if (value[1:0] != ROLE_SLAVE) fail("Port1En 0: port 0 role lost");
-      u_s.u_apb.rd(RegStatus, value);
-      if (value[1] || value[3] || value[5]) fail($sformatf("Port1En 0: STATUS %h", value));
-      u_s.u_apb.rd(RegPhase, value);
-      if (value[29:16] != 0) fail("Port1En 0: port 1 phase not zero");
-      u_s.u_apb.rd(RegFreq1, value);
-      if (value != 0) fail("Port1En 0: FREQ1 not zero");
-      if (pcs_tx_data_s[1] != 0 || pcs_tx_k_s[1] != 0 || user_rx_link_up_s[1]) begin
-        fail("Port1En 0: port 1 outputs not idle");
+      for (int j = 0; j < NumCounts; j++) begin
+        sys_absent_reg(1'b1, RegCountBase + RegCountStride + 12'(4 * j), "Port1En 0");
+      end
+      u_s.u_apb.tt_set_roles(ROLE_SLAVE, ROLE_MASTER, err);
+      if (err) fail("Port1En 0: ROLES write with a port 1 role gave PSLVERR");
+      sys_expect_reg(1'b1, RegRoles, '1, {28'h0, ROLE_DISABLED, ROLE_SLAVE}, "ROLES");
+      for (int n = 0; n < 2; n++) begin
+        sys_expect_reg(n[0], RegStatus, 32'h2A, 32'h0, "STATUS port 1 bits");
+        sys_expect_reg(n[0], RegPhase, 32'h3FFF_0000, 32'h0, "PHASE port 1");
+        sys_expect_reg(n[0], OptRegFreq1, '1, 32'h0, "FREQ1");
+        sys_expect_reg(n[0], RegIrqStatus, (32'h1 << (IrqLinkUp + 1)) | (32'h1 << (IrqLinkDown + 1)),
+                       32'h0, "IRQ_STATUS port 1 bits");
       end
     end else begin
       u_s.u_apb.wr(RegCalBase + RegCalStride + CalRxFixed, 32'h1234);
-      u_s.u_apb.rd(RegCalBase + RegCalStride + CalRxFixed, value);
-      if (value != 32'h1234) fail("port 1 calibration shadow not writable");
+      sys_expect_reg(1'b1, RegCalBase + RegCalStride + CalRxFixed, '1, 32'h1234,
+                     "port 1 CAL_RX_FIXED");
+      for (int n = 0; n < 2; n++) sys_expect_reg(n[0], RegStatus, 32'h3, 32'h3, "STATUS link_up");
     end
+    for (int n = 0; n < 2; n++) sys_expect_reg(n[0], RegStatus, 32'h15, 32'h15, "STATUS port 0 bits");
 
-    // PPS
+    // PPS: a counted second gives a pulse of the programmed width
+    u_m.u_apb.wr(RegIrqStatus, '1);
     u_m.u_apb.wr(RegPpsCfg, 32'd7);
     u_m.u_apb.wr(RegCtrl, 32'h2);
-    u_m.u_apb.rd(RegCtrl, value);
-    if (value[1] != pps) fail($sformatf("CTRL reads %h", value));
-    u_m.u_apb.rd(RegPpsCfg, value);
-    if (value != (pps ? 32'd7 : 32'd0)) fail($sformatf("PPS_CFG reads %0d", value));
-    begin
-      int unsigned rises;
-      rises = 0;
-      u_m.u_apb.tt_step(9, longint'(LsbPerSec) - 30 * longint'(PeriodLsb), 1'b1);
-      for (int j = 0; j < 200; j++) begin
-        @(posedge clk_m);
-        if (u_m.pps_out) rises++;
-      end
-      if (pps && rises != 7) fail($sformatf("PPS high %0d cycles, expected 7", rises));
-      if (!pps && rises != 0) fail("PpsEn 0: pps_out rose");
+    sys_expect_reg(1'b0, RegCtrl, '1, PpsEn ? 32'h2 : 32'h0, "CTRL with PPS_EN written");
+    sys_expect_reg(1'b0, RegPpsCfg, '1, PpsEn ? 32'd7 : 32'd0, "PPS_CFG");
+    rises = 0;
+    u_m.u_apb.tt_step(9, longint'(LsbPerSec) - 30 * longint'(PeriodLsb), 1'b1);
+    for (int j = 0; j < 200; j++) begin
+      @(posedge clk_m);
+      if (u_m.pps_out) rises++;
     end
+    if (rises != (PpsEn ? 7 : 0)) fail($sformatf("pps_out high %0d cycles, expected %0d", rises,
+                                                 PpsEn ? 7 : 0));
+    sys_expect_reg(1'b0, RegIrqStatus, 32'h1 << IrqPps, PpsEn ? 32'h1 << IrqPps : 32'h0,
+                   "IRQ_STATUS pps bit");
     u_m.u_apb.wr(RegCtrl, 32'h0);
+    if (!PpsEn) sys_absent_reg(1'b0, RegPpsCfg, "PpsEn 0");
 
-    // Events
+    // Events: one edge on every input
     u_m.u_apb.wr(RegEventCfg, 32'hFF);
     u_m.u_apb.wr(RegCtrl, 32'h4);
-    u_m.u_apb.rd(RegCtrl, value);
-    if (value[2] != events) fail($sformatf("CTRL reads %h", value));
-    u_m.u_apb.rd(RegEventCfg, value);
-    if (value != (events ? 32'hFF : 32'h0)) fail($sformatf("EVENT_CFG reads %h", value));
-    u_m.ev_in[0] = 1'b1;
+    sys_expect_reg(1'b0, RegCtrl, '1, EventsEn ? 32'h4 : 32'h0, "CTRL with EVENTS_EN written");
+    sys_expect_reg(1'b0, RegEventCfg, '1, EventsEn ? 32'hFF : 32'h0, "EVENT_CFG");
+    u_m.ev_in = '1;
     sys_cycles(1'b0, 20);
-    u_m.u_apb.rd(RegEventBase + EvStatus, value);
-    if (value[3:0] != (events ? 4'd1 : 4'd0)) fail($sformatf("EVENT_STATUS reads %h", value));
-    if (!events) begin
+    for (int i = 0; i < NumEvents; i++) begin
+      sys_expect_reg(1'b0, RegEventBase + 12'(i) * RegEventStride + EvStatus, '1,
+                     EventsEn ? 32'h1 : 32'h0, $sformatf("EVENT_STATUS %0d", i));
+    end
+    sys_expect_reg(1'b0, RegIrqStatus, 32'hFF, EventsEn ? 32'h0F : 32'h0, "IRQ_STATUS event bits");
+    if (!EventsEn) begin
       for (int i = 0; i < NumEvents; i++) begin
-        for (int j = 0; j < 5; j++) sys_absent_reg(1'b0, RegEventBase + 12'(i) * RegEventStride +
-                                                   12'(4 * j), "EventsEn 0");
+        for (int j = 0; j < 5; j++) begin
+          sys_absent_reg(1'b0, RegEventBase + 12'(i) * RegEventStride + 12'(4 * j), "EventsEn 0");
+        end
       end
       sys_absent_reg(1'b0, RegEventCfg, "EventsEn 0");
     end
-    if (!pps) sys_absent_reg(1'b0, RegPpsCfg, "PpsEn 0");
-    u_m.u_apb.rd(RegIrqStatus, value);
-    if (!pps && value[IrqPps]) fail("PpsEn 0: PPS interrupt set");
-    if (!events && value[7:0] != 0) fail("EventsEn 0: event interrupts set");
+    u_m.u_apb.wr(RegCtrl, 32'h0);
+
+    // The servo reaches its phase loop; the master's jump above asks for a step
+    sys_servo_config(14);
+    u_s.u_apb.tt_enable(32'h1);
+    got = 1'b0;
+    for (int j = 0; j < 400 && !got; j++) begin
+      u_s.u_apb.rd(RegStatus, value);
+      got = value[14:12] == 3'(SERVO_PHASE);
+      sys_cycles(1'b1, 1000);
+    end
+    if (!got) fail($sformatf("servo not in PHASE (STATUS %h)", value));
     wait_truth(2, 200_000);
+    if (!Port1En || !PpsEn) begin
+      $display("build: outputs of left-out features idle in %0d node cycles", options_idle_checked);
+    end
+    options_watch = 1'b0;
   endtask

@@ -120,6 +120,7 @@ rumur and the OpenROAD flow for ASAP7.
 | `make mutants`                      | Runs the mutant table, or the rows named by `MUTANTS=M01,M02`                      |
 | `make speed`                        | Simulation speed of the two-node bench                                             |
 | `make steady-full`                  | Steady state at the full ratio and the default sync interval (outside CI)          |
+| `make options`                      | The `build_options` test on every shipped build, each built in its own folder      |
 | `make model`                        | Murphi model checks of the exchange protocol (outside CI)                          |
 | `make synth`                        | Synthesis and timing of the full design on ASAP7                                   |
 
