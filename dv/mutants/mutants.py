@@ -7,14 +7,22 @@ copy of the repository and run against the test named in the row.
 
   mutants.py draw PREFIX=TEST ... [--count N] [--seed S]  add rows (never rewrites);
       PREFIX matches the file name after wtt_, the longest match wins
-  mutants.py run [--only ID,...] [--jobs J]            apply and run each row
+  mutants.py run [--only ID,...] [--jobs J] [--limit S]  apply and run each row
+
+The test column names a top-level test of the suite, a unit bench target
+(unit-...), or equiv:MODULE for a fault that is proved equivalent on that
+module. A run fails on a survivor and on a row that could not be run (no
+build, line gone, time-out, crash or an undecided proof).
 """
 import argparse
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -132,8 +140,137 @@ def apply(row, dest):
     return True
 
 
-def run_one(row):
-    dest = REPO / "build" / "mutants" / row["id"]
+def suite_entry(name):
+    """Seed of the test's first line in the suite, and whether it is a known issue."""
+    known = (REPO / "dv" / "known_issues.list").read_text().split("\n")
+    if any(line.split()[:1] == [name] for line in known):
+        return None, "known issue"
+    for line in (REPO / "dv" / "tests.list").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == name:
+            if len(fields) > 2:
+                return None, "plusargs"
+            return (fields[1] if len(fields) > 1 else "1"), None
+    return None, "not in the suite"
+
+
+def call(command, cwd, env, limit):
+    """Run a command in its own process group, so that a time-out ends the simulator too."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None, ""
+    return process.returncode, output
+
+
+def verdict(log, name, seed):
+    """Killed only by a failing check, the cycle watchdog or an assertion."""
+    if not log.exists():
+        return "no log"
+    text = log.read_text(errors="replace")
+    exit_code = re.search(r"^EXIT (\d+)$", text, re.M)
+    if exit_code is None:
+        return "no exit"
+    if re.search(rf"^TEST {name} SEED {seed} PASS$", text, re.M):
+        return "SURVIVED" if exit_code.group(1) == "0" else "crash"
+    failed = re.search(rf"^TEST {name} SEED {seed} FAIL", text, re.M)
+    asserted = re.search(r"^%Error: .*(Assertion failed|\$fatal|\$error)", text, re.M)
+    if exit_code.group(1) != "0" and int(exit_code.group(1)) < 128 and (failed or asserted):
+        return "killed"
+    return "crash"
+
+
+# Miter of the unit as in the repository (gold) and as mutated in the copy
+# (gate). Every flop starts free in both, and the wrapper holds all resets
+# low in the first cycle, so the proof covers every run that begins with a
+# reset. Undefined constants become zero alike in both designs.
+MITER_SCRIPT = """\
+read_slang {gold} --top {top}
+hierarchy -top {top}
+proc
+flatten
+rename {top} gold
+design -stash gold
+read_slang {gate} --top {top}
+hierarchy -top {top}
+proc
+flatten
+rename {top} gate
+design -copy-from gold -as gold gold
+miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter
+hierarchy -top miter
+write_json miter.json
+write_rtlil miter.il
+"""
+
+AIGER_SCRIPT = """\
+read_rtlil miter.il
+read_verilog wrapper.v
+hierarchy -top equiv_top
+flatten
+proc
+memory
+{clocking}
+setundef -zero
+opt_clean
+aigmap
+write_aiger -zinit miter.aig
+"""
+
+
+def wrapper(ports):
+    inputs = [(name, len(port["bits"])) for name, port in ports.items()
+              if port["direction"] == "input"]
+    clocks = [name for name, _ in inputs if name.endswith("clk")]
+    connections = [f".{name}({name} & started)" if name.endswith("rst_n") else f".{name}({name})"
+                   for name, _ in inputs]
+    lines = [f"module equiv_top ({', '.join([name for name, _ in inputs] + ['trigger'])});"]
+    lines += [f"  input [{width - 1}:0] {name};" for name, width in inputs]
+    lines += ["  output trigger;",
+              "  reg started = 1'b0;",
+              f"  always @(posedge {clocks[0]}) started <= 1'b1;",
+              f"  miter u_miter ({', '.join(connections + ['.trigger(trigger)'])});",
+              "endmodule"]
+    return "\n".join(lines) + "\n", len(clocks)
+
+
+def prove(top, dest, limit):
+    work = dest / "build" / "equiv"
+    work.mkdir(parents=True, exist_ok=True)
+    sources = (REPO / "rtl" / "wtt.f").read_text().split()
+    gold = " ".join(str(REPO / name) for name in sources)
+    gate = " ".join(str(dest / name) for name in sources)
+    env = dict(os.environ, TMPDIR="/tmp")
+    (work / "miter.ys").write_text(MITER_SCRIPT.format(gold=gold, gate=gate, top=top))
+    code, _ = call(["yosys", "-q", "-l", "miter.log", "miter.ys"], work, env, limit)
+    if code != 0:
+        return "tool error" if code is not None else "timeout"
+    ports = json.loads((work / "miter.json").read_text())["modules"]["miter"]["ports"]
+    text, clocks = wrapper(ports)
+    (work / "wrapper.v").write_text(text)
+    # One clock ticks every step; several clocks become free inputs
+    clocking = "async2sync\ndffunmap\ntechmap" if clocks == 1 else "clk2fflogic\ntechmap"
+    (work / "aiger.ys").write_text(AIGER_SCRIPT.format(clocking=clocking))
+    code, _ = call(["yosys", "-q", "-l", "aiger.log", "aiger.ys"], work, env, limit)
+    if code != 0:
+        return "tool error" if code is not None else "timeout"
+    code, output = call(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove"], work, env,
+                        limit)
+    (work / "dprove.log").write_text(output)
+    if code is None:
+        return "timeout"
+    if re.search(r"^Networks are equivalent", output, re.M):
+        return "equivalent"
+    if re.search(r"^Networks are not equivalent", output, re.M):
+        return "SURVIVED"
+    return "undecided"
+
+
+def copy_tree(dest):
     shutil.rmtree(dest, ignore_errors=True)
     files = subprocess.run(["git", "ls-files"], cwd=REPO, capture_output=True, text=True,
                            check=True).stdout.split()
@@ -141,24 +278,44 @@ def run_one(row):
         target = dest / name
         target.parent.mkdir(parents=True, exist_ok=True)
         shutil.copy2(REPO / name, target)
+
+
+def run_one(row, limit):
+    dest = REPO / "build" / "mutants" / row["id"]
+    copy_tree(dest)
     if not apply(row, dest):
         return "line gone"
+
     # Copies differ in one line, so a shared compiler cache keeps rebuilds short
-    env = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(REPO / "build" / "ccache"),
-               CCACHE_BASEDIR=str(REPO / "build" / "mutants"), CCACHE_NOHASHDIR="1",
-               DV_JOBS="2", UNIT_JOBS="2")
+    env = dict(os.environ, DV_JOBS="2", UNIT_JOBS="2")
+    env.setdefault("OBJCACHE", "ccache")
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(REPO / "build" / "mutants"))
+    env.setdefault("CCACHE_NOHASHDIR", "1")
+
+    if row["test"].startswith("equiv:"):
+        return prove(row["test"].split(":", 1)[1], dest, limit)
+
     if row["test"].startswith("unit-"):
-        result = subprocess.run(["make", "-s", row["test"]], cwd=dest, capture_output=True,
-                                text=True, env=env)
-        built = re.search(r"^(PASS|FAIL)", result.stdout, re.M) is not None
-        return "no build" if not built else "killed" if result.returncode else "SURVIVED"
-    build = subprocess.run(["make", "-s", "dv-build"], cwd=dest, capture_output=True,
-                           text=True, env=env)
-    if build.returncode != 0:
+        code, output = call(["make", "-s", row["test"]], dest, env, limit)
+        if code is None:
+            return "timeout"
+        built = re.search(r"^(PASS|FAIL)", output, re.M) is not None
+        return "no build" if not built else "killed" if code else "SURVIVED"
+
+    seed, problem = suite_entry(row["test"])
+    if problem:
+        return problem
+    code, _ = call(["make", "-s", "dv-build"], dest, env, limit)
+    if code is None:
+        return "timeout"
+    if code != 0:
         return "no build"
-    result = subprocess.run(["make", "-s", "test", f"TEST={row['test']}", "SEED=1"],
-                            cwd=dest, capture_output=True, text=True, env=env)
-    return "killed" if result.returncode else "SURVIVED"
+    code, _ = call(["make", "-s", "test", f"TEST={row['test']}", f"SEED={seed}"], dest, env, limit)
+    if code is None:
+        return "timeout"
+    logs = sorted(dest.glob(f"build/dv_logs_n*/{row['test']}_{seed}.log"))
+    return verdict(logs[-1], row["test"], seed) if logs else "no log"
 
 
 def run(args):
@@ -167,21 +324,32 @@ def run(args):
         rows = [r for r in rows if r["id"] in args.only.split(",")]
     if not rows:
         sys.exit("no mutant selected")
+    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
+    print(f"{len(rows)} mutants, {jobs} at a time, {args.limit} s limit each", flush=True)
+    start = time.monotonic()
     results = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in zip(rows, pool.map(run_one, rows)):
+
+    def task(row):
+        begin = time.monotonic()
+        return run_one(row, args.limit), time.monotonic() - begin
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, (outcome, seconds) in zip(rows, pool.map(task, rows)):
             results.append((row["id"], outcome))
-            print(f"{row['id']} {row['file']} {row['test']} {outcome}", flush=True)
+            print(f"{row['id']} {row['file']} {row['test']} {outcome} ({seconds:.0f} s)", flush=True)
     waived = waivers()
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"more than {MAX_WAIVERS} waivers")
+    killed = [r for r in results if r[1] in ("killed", "equivalent")]
     survived = [r for r in results if r[1] == "SURVIVED" and r[0] not in waived]
     excused = [r for r in results if r[1] == "SURVIVED" and r[0] in waived]
-    broken = [r for r in results if r[1] in ("no build", "line gone")]
+    broken = [r for r in results if r[1] not in ("killed", "equivalent", "SURVIVED")]
     for name, _ in excused:
         print(f"{name} waived: {waived[name]}")
-    print(f"mutants: {sum(r[1] == 'killed' for r in results)} killed, {len(survived)} survived, "
-          f"{len(excused)} waived, {len(broken)} not run")
+    equivalent = sum(r[1] == "equivalent" for r in results)
+    print(f"mutants: {len(killed) - equivalent} killed, {equivalent} proved equivalent, "
+          f"{len(survived)} survived, {len(excused)} waived, {len(broken)} not run "
+          f"in {time.monotonic() - start:.0f} s")
     return 1 if survived or broken else 0
 
 
@@ -202,7 +370,8 @@ def main():
     d.add_argument("--seed", default="wasatch")
     r = sub.add_parser("run")
     r.add_argument("--only", default="")
-    r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--jobs", type=int, default=0, help="default: half the cores")
+    r.add_argument("--limit", type=int, default=3600, help="wall-clock seconds per mutant")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
