@@ -178,7 +178,7 @@ def verdict(log, name, seed):
     if re.search(rf"^TEST {name} SEED {seed} PASS$", text, re.M):
         return "SURVIVED" if exit_code.group(1) == "0" else "crash"
     failed = re.search(rf"^TEST {name} SEED {seed} FAIL", text, re.M)
-    asserted = re.search(r"^%Error: .*(Assertion failed|\$fatal|\$error)", text, re.M)
+    asserted = re.search(r"^(\[\d+\] )?%Error: .*Assertion failed", text, re.M)
     if exit_code.group(1) != "0" and int(exit_code.group(1)) < 128 and (failed or asserted):
         return "killed"
     return "crash"
@@ -321,7 +321,8 @@ def run_one(row, limit):
 def run(args):
     rows = load()
     if args.only:
-        rows = [r for r in rows if r["id"] in args.only.split(",")]
+        by_id = {r["id"]: r for r in rows}
+        rows = [by_id[name] for name in args.only.split(",") if name in by_id]
     if not rows:
         sys.exit("no mutant selected")
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
@@ -341,9 +342,11 @@ def run(args):
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"more than {MAX_WAIVERS} waivers")
     killed = [r for r in results if r[1] in ("killed", "equivalent")]
-    survived = [r for r in results if r[1] == "SURVIVED" and r[0] not in waived]
-    excused = [r for r in results if r[1] == "SURVIVED" and r[0] in waived]
-    broken = [r for r in results if r[1] not in ("killed", "equivalent", "SURVIVED")]
+    # A waiver covers a survivor or an undecided proof, never a row that did not run
+    open_ended = ("SURVIVED", "undecided")
+    survived = [r for r in results if r[1] in open_ended and r[0] not in waived]
+    excused = [r for r in results if r[1] in open_ended and r[0] in waived]
+    broken = [r for r in results if r[1] not in ("killed", "equivalent") + open_ended]
     for name, _ in excused:
         print(f"{name} waived: {waived[name]}")
     equivalent = sum(r[1] == "equivalent" for r in results)
