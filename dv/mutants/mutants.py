@@ -177,9 +177,13 @@ def verdict(log, name, seed):
         return "no exit"
     if re.search(rf"^TEST {name} SEED {seed} PASS$", text, re.M):
         return "SURVIVED" if exit_code.group(1) == "0" else "crash"
-    failed = re.search(rf"^TEST {name} SEED {seed} FAIL", text, re.M)
-    asserted = re.search(r"^(\[\d+\] )?%Error: .*Assertion failed", text, re.M)
-    if exit_code.group(1) != "0" and int(exit_code.group(1)) < 128 and (failed or asserted):
+    if int(exit_code.group(1)) >= 128:
+        return "crash"
+
+    # A failing test still ends with $finish and exit 0; an assertion stops the run
+    if re.search(rf"^TEST {name} SEED {seed} FAIL", text, re.M):
+        return "killed"
+    if re.search(r"^(\[\d+\] )?%Error: .*Assertion failed", text, re.M) and exit_code.group(1) != "0":
         return "killed"
     return "crash"
 
@@ -373,7 +377,8 @@ def main():
     d.add_argument("--seed", default="wasatch")
     r = sub.add_parser("run")
     r.add_argument("--only", default="")
-    r.add_argument("--jobs", type=int, default=0, help="default: half the cores")
+    r.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "0")),
+                   help="default: MUTANT_JOBS, else half the cores")
     r.add_argument("--limit", type=int, default=3600, help="wall-clock seconds per mutant")
     args = parser.parse_args()
     if args.command == "draw":

@@ -73,6 +73,9 @@
     for (int i = 0; i < 4; i++) begin
       lk_realign(0, 16);
       wait_link(0, 100_000);
+
+      // The watcher samples on the slave's rx clock, a few edges behind wait_link
+      wait_cycles(4);
       up_cycles = (ft_link_up_fs - ft_aligned_fs) / PeriodFs;
       $display("realign %0d: link up %0d rx cycles after alignment", i, up_cycles);
       if (ft_link_up_fs <= ft_aligned_fs || up_cycles > limit_cycles) begin
