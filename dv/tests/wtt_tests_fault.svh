@@ -95,6 +95,7 @@
     logic [31:0] value;
     logic [31:0] again;
     logic [31:0] down[NumPorts];
+    logic [31:0] start[NumPorts];
     watchdog_cycles = 400_000;
     setup_links(0, 2_000_000_000, 2_000_000_000, 1'b1);
     release_resets();
@@ -121,7 +122,8 @@
       fail($sformatf("IRQ_STATUS event bits %h with every event FIFO empty", value[IrqEvent+:4]));
     end
 
-    // link_down on both ports of the slave, two on port 0 and one on port 1
+    // link_down on both ports of the slave, two more on port 0 and one on port 1
+    for (int p = 0; p < NumPorts; p++) u_s.u_apb.read_count(p, CountLinkDown, start[p]);
     for (int i = 0; i < 3; i++) begin
       lk_realign((i == 2) ? 2 : 0, 16);
       wait_link((i == 2) ? 1 : 0, 100_000);
@@ -132,8 +134,9 @@
       u_s.u_apb.read_count(p, CountLinkDown, again);
       if (again != down[p]) fail($sformatf("port %0d link_down read %0d then %0d", p, down[p],
                                            again));
-      if (down[p] != ((p == 0) ? 2 : 1)) begin
-        fail($sformatf("port %0d link_down %0d after %0d falls", p, down[p], (p == 0) ? 2 : 1));
+      if (down[p] - start[p] != ((p == 0) ? 2 : 1)) begin
+        fail($sformatf("port %0d link_down rose by %0d over %0d falls", p, down[p] - start[p],
+                       (p == 0) ? 2 : 1));
       end
     end
 
