@@ -115,7 +115,7 @@ rumur and the OpenROAD flow for ASAP7.
 | `make test TEST=phase_sweep SEED=4` | One test with one seed                                                             |
 | `make test LOG2N=14`                | The suite at the full DDMTD ratio (CI uses 10)                                     |
 | `make unit`                         | Unit benches of the arithmetic, the DDMTD with the merger, and the servo           |
-| `make formal`                       | SymbiYosys proofs of the handshake, event FIFO, exchange table and time base       |
+| `make formal`                       | SymbiYosys proofs of the crossing, FIFO, exchange table, master queue, tx framer and time base |
 | `make coverage`                     | `make test` once on coverage builds, then line, branch and cover-point coverage    |
 | `make mutants`                      | Runs the mutant table, or the rows named by `MUTANTS=M01,M02`                      |
 | `make speed`                        | Simulation speed of the two-node bench                                             |
@@ -123,6 +123,9 @@ rumur and the OpenROAD flow for ASAP7.
 | `make options`                      | The `build_options` test on every shipped build, each built in its own folder      |
 | `make model`                        | Murphi model checks of the exchange protocol (outside CI)                          |
 | `make synth`                        | Synthesis and timing of the full design on ASAP7                                   |
+| `make pnr`                          | Layout of each unit alone on ASAP7, or the units named by `UNITS="wtt_merger"`     |
+| `make gl-xcheck`                    | Synthesized netlist in Icarus from unknown state, outputs checked after reset      |
+| `make gl-test`                      | Synthesized netlist in both nodes of the two-node bench, one top-level test        |
 
 ## Bench builds
 
@@ -146,6 +149,22 @@ most of a clean build.
 (`LOG2N=14`) and the default sync interval of 2^17 cycles. The number of
 exchanges (`STEADY_FULL_EXCHANGES`) is chosen to fit about two hours at the
 bench speed given below.
+
+## Layout
+
+The default build synthesizes to about 142,000 cells, above the 40,000
+cells up to which the flow is run on a whole block here, so `make pnr` lays
+out the units one at a time from one configuration (`syn/config.mk`, with
+`UNIT` naming the top) and one SDC (`syn/constraints.sdc`). The units are
+the time base, one framer, the DDMTD detector, one merger, the exchange
+engine's slave table, arithmetic and one master, the servo, the PPS and
+event unit and the register file. Each unit gets the clocks of the core
+whose ports it has and separate minimum and maximum delays on every port.
+Because a unit's ports face flops of other units on the same clock tree,
+those delays are taken from virtual clocks that carry a 200 ps insertion
+delay. `syn/report.py` reads each unit's routed nets, the router's last
+violation count and the setup and hold slack at the slow (WC) and fast (BC)
+corners, and fails on any report it cannot read.
 
 ## Protocol models
 
@@ -200,84 +219,48 @@ step.
 ## Measured results
 
 The following table lists the figures measured so far, each with the make
-target that measured it. Simulation figures were taken at the short DDMTD
-ratio (1024/1025) unless stated, with two nodes across a modeled 10 km link
-and 5 ps RMS jitter on every clock edge. Lock and steady-state figures come
-from single seeds, measured while other builds were loading the machine.
+target that measured it. Simulation figures come from two nodes across a
+modeled 10 km link with 5 ps RMS jitter on every clock edge, every flop
+starting from a random value, at the DDMTD ratio (N) and sync interval (S,
+in cycles) given. Lock and steady-state figures come from single seeds,
+measured while other builds were loading the machine.
 
-| Quantity | Target | Measured | make target |
-|----------|--------|----------|-------------|
-| Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.156 / 0.138 ms | `make test TEST=lock_10km SEED=1` |
-| Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
-| Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 66 / 23 exchanges | `make test TEST=lock_10km SEED=1` |
-| Steady-state offset, 200 exchanges (mean, RMS) | within 50 ps, at most 15 ps | 0.04 ps, 5.36 ps | `make test TEST=steady_state SEED=1` with plusarg `+SS_EXCHANGES=200` |
-| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | 0.05 ps, 5.37 ps, 19.0 ps (2,800 s wall) | `make test TEST=steady_state SEED=44` |
-| Delay and offset against the reference model | one LSB | exact on every exchange | `make unit-arith`, `make test TEST=exchange_e2e` |
-| Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
-| Arrival error over a phase sweep across the wrap | | 5.3 ps worst | `make test TEST=phase_sweep SEED=4` |
-| Bench speed, two nodes | | about 12,000 local-clock cycles/s, 3,131 at a load average of 18 | `make speed` |
-| Clean bench build, two jobs, grouped C++ files | | 51 min at a load average of 6 to 30 | `make dv-build DV_JOBS=2` |
-| Rebuild of a copy with one RTL line changed: verilation, then compile of the 4 changed files | | 297 s, then 21 s, at a load average of 19 (link not timed) | `make dv-build` in the copy |
-| Line / branch coverage of the RTL | 90 % / 90 % | 95.8 % / 93.9 % | `make coverage` |
-| Formal proofs (handshake, event FIFO, exchange table, time base) | | 4 of 4 unbounded | `make formal` |
-| Mutants with unit-bench tests | | 10 of 10 killed | `make mutants MUTANTS=M08,M12,M13,M14,M19,M20,M23,M24,M28,M30` |
-| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +212, +1149, +1099, +3739 ps | `make synth` |
-| Cells after synthesis, default build | | 140,639 | `make synth` |
-| Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | `make model` |
+| Quantity | Target | Measured | N | S | make target |
+|----------|--------|----------|---|---|-------------|
+| Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.156 / 0.138 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=1` |
+| Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
+| Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 66 / 23 exchanges | 2^10 | 2^14 | `make test TEST=lock_10km SEED=1` |
+| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | STEADY | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
+| Steady-state offset at the full ratio and the default interval | within 50 ps, at most 15 ps | not measured | 2^14 | 2^17 | `make steady-full` |
+| Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
+| Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
+| Arrival error over a phase sweep across the wrap | | 5.3 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
+| Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
+| APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
+| `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
+| Bench speed, two nodes | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
+| Line / branch coverage of the RTL | 90 % / 90 % | COVERAGE | 2^10 | 2^14 | `make coverage` |
+| Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached, FORMALTIME | | | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | MUTANTS | 2^10 | 2^14 | `make mutants` |
+| Per-landing CI on a clean clone, eight cores | 30 min | CITIME | | | `bash .ci/run` |
+| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps | | | `make synth` |
+| Cells after synthesis, default build | | 141,736 | | | `make synth` |
+| Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
+| Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` |
+| Synthesized netlist in a top-level test | passes | not run | 2^14 | 2^14 | `make gl-test` |
+| Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | | | `make model` |
+
+The following table lists the units laid out by `make pnr`.
+
+LAYOUT
+
+## Release
+
+This is not yet release 1.0. The items of the known-issues list below that
+block it are the units not yet laid out or failing, the gate-level test that
+has not run, the steady-state figure at the full ratio, and the APB
+crossing hazard on a clk reset.
 
 ## Known issues
 
-- The 2,000-exchange steady-state measurement runs in CI beside the suite and
-  takes most of the CI time (about 47 minutes on a loaded machine). A
-  profile of `make speed` puts about 60 % of the run time in Verilator's own
-  work for every time step: sampling about 1,900 values for the assertions,
-  evaluating the triggers and the active region, and resuming the timed
-  processes. The evaluation of the two cores takes about 24 % and the bench
-  models about 6 %. Jitter puts every edge of the four clocks of each node in
-  its own time step (about 13 per local-clock cycle), so the bench speed is
-  bound by the number of time steps rather than by the models.
-- The coverage figures in the table come from one earlier run, which
-  counted the first line of each point instead of its lines and also merged
-  failing runs. The suite has not yet run in full through the current
-  `make coverage`, so its figures, wall time and the cost of coverage on
-  simulation speed are not yet measured.
-- The clean build with ungrouped files was stopped after 29 minutes on the
-  loaded machine, so its time is not known. Its longest steps are the four
-  files of test code of about 14 MB each, which may make a clean build on
-  an idle eight-core machine slower than with eight grouped files. The
-  rebuild figures above come from a copy compiled file by file against the
-  cache, and the full `make dv-build` and `make test` route of a mutant
-  copy has not been timed end to end.
-- `make steady-full` has not been run. Its phase-lock wait in the
-  steady-state test is fixed at 330 intervals of 2^14 cycles, about 41
-  exchanges at the 2^17 interval, so the run can fail its lock check before
-  it measures.
-- Of the 30 mutants in `dv/mutants/mutants.tsv`, the 20 whose catching test
-  is a top-level test have not been run, because each needs its own two-node
-  build. CI runs the 10 caught by the unit benches.
-- `make pnr` and the gate-level test of the synthesized netlist have not been
-  run. The default build synthesizes to about 141,000 cells, well above the
-  40,000 cells up to which the flow is run whole, so layout has to be done
-  unit by unit or at reduced sizes.
-- The top-level suite starts every flop at zero. Only `random_init` starts
-  from a random state.
-- `build_options` runs on the default build only. The testbench does not yet
-  build the left-out variants, which are covered by lint and elaboration.
-- The order in which a SYNC's receive stamp reaches the exchange engine after
-  its FOLLOW_UP cannot be produced from the ports, because the stamp always
-  arrives first. It is covered by the protocol models only.
-- Two bit errors in one marker character can pass the next-word check and
-  produce a record that mixes two exchanges (Interface Specification, section
-  11.5). The round-trip bound or the step threshold keeps it from steering.
-- An APB access that starts at one of the first four pclk edges after `rst_n`
-  rises completes with PSLVERR (Interface Specification, section 4.3).
-- The handshake wrapper resets both of its sides when either side's reset
-  asserts, and that assertion reaches the other side's logic without a
-  synchronizer. A clk reset that asserts within the setup window of a pclk
-  edge can therefore upset the APB state machine for that edge. Simulation
-  does not model it, and the wrapper has not been changed.
-- The message model takes 198 s of its five-minute limit on this machine.
-- `xchg_marker_seq_double_error` (seed 54) and `xchg_event_crossing_busy`
-  (seed 67) fail and are listed in `dv/known_issues.list` with their
-  symptoms. `xchg_same_cycle_stamp_followup` fails because the ports cannot
-  bring the two inputs into one cycle.
+KNOWN
