@@ -96,8 +96,9 @@ zero in the register map. The FEATURES register reports the build.
 | `dv/coverage/` | Coverage flow, exclusions and cover points                  |
 | `dv/tests/`    | Top-level tests                                             |
 | `dv/model/`    | Murphi models of the exchange protocol                      |
-| `dv/mutants/`  | Mutation table and script                                   |
-| `formal/`      | SymbiYosys proofs and their properties                      |
+| `dv/mutants/`  | Mutation table, waivers and script                          |
+| `dv/gl/`       | Gate-level benches of the synthesized netlist               |
+| `formal/`      | SymbiYosys proofs, their properties and their sizes         |
 | `doc/`         | Interface Specification and design review                   |
 | `sw/`          | C register header                                           |
 | `syn/`         | Synthesis and layout configuration and constraints          |
@@ -263,4 +264,75 @@ crossing hazard on a clk reset.
 
 ## Known issues
 
-KNOWN
+- The per-landing CI misses its 30-minute aim. Most of its time goes into
+  three builds of the two-node bench (plain, coverage and full ratio), whose
+  four files of test code take 15 to 20 minutes each to compile at `-O2`,
+  and into the 2,000-exchange steady-state run (about 47 minutes on its own
+  core). A profile of `make speed` puts about 60 % of the run time in
+  Verilator's own work for every time step (sampling about 1,900 values for
+  the assertions, evaluating triggers and resuming timed processes), 24 % in
+  the two cores and 6 % in the bench models. Jitter puts every edge in its
+  own time step (about 13 per local-clock cycle), so no change to the models
+  sped the bench up. On a two-core machine the CI would exceed its time
+  limit.
+- Of the 30 mutants, CI runs the 12 whose tests are unit benches or
+  equivalence proofs of a few seconds (all killed or proved equivalent). The
+  other 18 need the whole bench verilated again per row, 15 minutes or more
+  under load, and run only with `make mutants`. Of those, M04, M06, M10,
+  M16, M18 and M26 were killed in runs on an earlier commit with `-O0`
+  builds, M27 was proved equivalent by its proof run alone, M01 and M02 are waived (`dv/mutants/waivers.tsv`), and
+  M03, M07, M09, M11, M15, M17, M21, M22 and M25 have not yet been run to a
+  verdict.
+- Mutants that only change a reset value are shown equivalent with a Yosys
+  miter of the unit and ABC's `dprove`, not with eqy or mcy as the
+  requirements name, because eqy's partitioned check fails on the mutated
+  flop's own partition.
+- `make pnr` has not finished every unit. The time base, merger, PPS and
+  event unit and exchange arithmetic meet every check. The register file
+  failed twice at clock-tree synthesis, where hold repair reached the
+  buffer limit with about 6,000 failing endpoints (worst -239 ps at WC) on
+  its record and time-snapshot flops. LAYOUT_OPEN The exchange engine's own
+  top (role decode, request arbitration and counters) is timed only in
+  `make synth`.
+- `make gl-test` has not run. Three builds of the gate-level two-node bench
+  in Verilator were stopped by the machine's memory limit (24 GB shared with
+  other builds). `make gl-xcheck` passed on the netlist of an earlier commit,
+  before the APB start delay after `presetn` and the master's stop fix.
+- `make steady-full` (full ratio, default interval) has not been run, and
+  lock at the longest sync interval (design review DR-3) has no test.
+- `make options` has run on the default, no_port1 and short_ratio builds
+  (all pass). The no_pps, no_events and minimal builds are covered by lint
+  and elaboration only.
+- The worst clk setup path before placement runs from the exchange engine's
+  registered slave-port decode through the port input mux into the slave
+  table and the exchange counters, at +233.6 ps.
+- The handshake wrapper resets both of its sides when either side's reset
+  asserts, and that assertion reaches the other side's logic without a
+  synchronizer. A clk reset that asserts within the setup window of a pclk
+  edge can therefore upset the APB state machine for that edge, for example
+  completing a read without error and without data. Simulation does not
+  model it, and the wrapper has not been changed.
+- Two bit errors in one marker character can pass the next-word check and
+  produce a record that mixes two exchanges (Interface Specification,
+  section 11.5). The round-trip bound or the step threshold keeps it from
+  steering, as `xchg_marker_seq_double_error` shows at 2^14 and 2^17.
+- A DELAY_REQ n still held after its entry was freed, and taken by the
+  framer in the cycle that a new entry n opens, marks the new entry as sent.
+  A second DELAY_REQ n then goes out and its DELAY_RESP counts
+  `unknown_seq`. It needs a repeated SYNC number and is not covered by a
+  test or proof.
+- With the phase-loop gains for 2^14, a first PHASE entry on an offset of a
+  few ns can move the frequency past the unlock threshold, so the servo
+  falls back to FREQ once before it locks.
+- After two realignments of the link, port 0 counted three link-down events
+  in `link_idle_roles`. The cause has not been traced, and the test checks
+  that the count rises.
+- Several tests read bench-visible state inside the core (the time base
+  value, exchange records, servo status and the active calibration) besides
+  the ports and registers.
+- The order in which a SYNC's receive stamp reaches the exchange engine
+  after its FOLLOW_UP cannot be produced from the ports, because the stamp
+  always arrives first. `xchg_same_cycle_stamp_followup` fails for that
+  reason and is listed in `dv/known_issues.list`. The same-cycle case is
+  covered by the exchange-table proof and by the protocol models.
+- The message model takes 198 s of its five-minute limit on this machine.
