@@ -231,7 +231,7 @@ measured while other builds were loading the machine.
 | Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.156 / 0.138 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=1` |
 | Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
 | Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 66 / 23 exchanges | 2^10 | 2^14 | `make test TEST=lock_10km SEED=1` |
-| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | STEADY | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
+| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | not yet measured on this commit | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
 | Steady-state offset at the full ratio and the default interval | within 50 ps, at most 15 ps | not measured | 2^14 | 2^17 | `make steady-full` |
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
@@ -240,10 +240,10 @@ measured while other builds were loading the machine.
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
 | `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
 | Bench speed, two nodes | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
-| Line / branch coverage of the RTL | 90 % / 90 % | COVERAGE | 2^10 | 2^14 | `make coverage` |
-| Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached, FORMALTIME | | | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | MUTANTS | 2^10 | 2^14 | `make mutants` |
-| Per-landing CI on a clean clone, eight cores | 30 min | CITIME | | | `bash .ci/run` |
+| Line / branch coverage of the RTL | 90 % / 90 % | not yet measured on this commit | 2^10 | 2^14 | `make coverage` |
+| Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
+| Mutants | every one killed, proved equivalent or waived (two at most) | not yet measured on this commit | 2^10 | 2^14 | `make mutants` |
+| Per-landing CI on a clean clone, eight cores | 30 min | not yet measured on this commit | | | `bash .ci/run` |
 | Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps | | | `make synth` |
 | Cells after synthesis, default build | | 141,736 | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
@@ -253,7 +253,7 @@ measured while other builds were loading the machine.
 
 The following table lists the units laid out by `make pnr`.
 
-LAYOUT
+The unit table is written when `make pnr` has finished.
 
 ## Release
 
@@ -291,7 +291,7 @@ crossing hazard on a clk reset.
   event unit and exchange arithmetic meet every check. The register file
   failed twice at clock-tree synthesis, where hold repair reached the
   buffer limit with about 6,000 failing endpoints (worst -239 ps at WC) on
-  its record and time-snapshot flops. LAYOUT_OPEN The exchange engine's own
+  its record and time-snapshot flops. The other units have not yet finished. The exchange engine's own
   top (role decode, request arbitration and counters) is timed only in
   `make synth`.
 - `make gl-test` has not run. Three builds of the gate-level two-node bench
