@@ -228,21 +228,23 @@ measured while other builds were loading the machine.
 
 | Quantity | Target | Measured | N | S | make target |
 |----------|--------|----------|---|---|-------------|
-| Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.156 / 0.138 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=1` |
+| Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.171 / 0.212 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
 | Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
-| Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 66 / 23 exchanges | 2^10 | 2^14 | `make test TEST=lock_10km SEED=1` |
+| Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 62.3 / 32.0 sync intervals (57 / 30 records) | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
 | Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | not yet measured on this commit | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
 | Steady-state offset at the full ratio and the default interval | within 50 ps, at most 15 ps | not measured | 2^14 | 2^17 | `make steady-full` |
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
-| Marker arrival across 50 rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (CI runs 10 resets) |
-| Arrival error over a phase sweep across the wrap | | 5.3 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
+| Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 10 resets (50 in an earlier run, same range) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (`+RESETS=10`) |
+| Arrival error over a phase sweep across the wrap (t2, t4, offset) | | 10.26, 9.58, 8.72 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
 | `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
 | Bench speed, two nodes | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
-| Line / branch coverage of the RTL | 90 % / 90 % | not yet measured on this commit | 2^10 | 2^14 | `make coverage` |
+| Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
 | Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
-| Mutants | every one killed, proved equivalent or waived (two at most) | not yet measured on this commit | 2^10 | 2^14 | `make mutants` |
+| Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
+| Mutants run in CI (unit benches and quick proofs) | every one killed, proved equivalent or waived (two at most) | 12 of 12: 10 killed, 2 proved equivalent, in 450 s | 2^10 | 2^14 | `make mutants MUTANTS=M05,M08,M12,M13,M14,M19,M20,M23,M24,M28,M29,M30` |
+| All 30 mutants | as above | 18 top-level rows not run to a verdict on this commit (see the known issues) | 2^10 | 2^14 | `make mutants` |
 | Per-landing CI on a clean clone, eight cores | 30 min | not yet measured on this commit | | | `bash .ci/run` |
 | Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps | | | `make synth` |
 | Cells after synthesis, default build | | 141,736 | | | `make synth` |
@@ -253,7 +255,17 @@ measured while other builds were loading the machine.
 
 The following table lists the units laid out by `make pnr`.
 
-The unit table is written when `make pnr` has finished.
+| Unit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
+| `wtt_pps_event` | 1,654 | 0 | 0 | +1179.2 | +15.0 | +1352.9 | +26.8 |
+| `wtt_merger` | 5,790 | 0 | 0 | +604.1 | +19.6 | +588.8 | +28.7 |
+| `wtt_timebase` | 6,159 | 0 | 0 | +778.4 | +19.2 | +1155.1 | +31.3 |
+| `wtt_framer` | 7,345 | 0 | 0 | +863.1 | +21.3 | +1300.0 | +27.0 |
+| `wtt_xchg_arith` | 15,819 | 0 | 0 | +141.8 | +33.8 | +1056.3 | +38.3 |
+| `wtt_xchg_master` | 6,128 | 0 | 0 | +740.5 | +16.8 | +1186.0 | +38.3 |
+| `wtt_ddmtd` | 14,979 | 0 | 0 | +788.8 | +24.3 | +1346.4 | +23.8 |
+| `wtt_xchg_slave` | 13,638 | 0 | 0 | -4.3 | +25.5 | +597.7 | +37.1 |
+| `wtt_regs` | failed at clock-tree synthesis, see the known issues | | | | | | |
 
 ## Release
 
@@ -287,12 +299,16 @@ crossing hazard on a clk reset.
   miter of the unit and ABC's `dprove`, not with eqy or mcy as the
   requirements name, because eqy's partitioned check fails on the mutated
   flop's own partition.
-- `make pnr` has not finished every unit. The time base, merger, PPS and
-  event unit and exchange arithmetic meet every check. The register file
-  failed twice at clock-tree synthesis, where hold repair reached the
-  buffer limit with about 6,000 failing endpoints (worst -239 ps at WC) on
-  its record and time-snapshot flops. The other units have not yet finished. The exchange engine's own
-  top (role decode, request arbitration and counters) is timed only in
+- `make pnr` has not passed every unit. The time base, framer, DDMTD
+  detector, merger, PPS and event unit, exchange arithmetic and master meet
+  every check. The register file failed twice at clock-tree synthesis, where
+  hold repair reached the buffer limit with about 6,000 failing endpoints
+  (worst -239 ps at WC) on its record and time-snapshot flops, and those
+  runs predate the APB start delay after `presetn`. The exchange table
+  (`wtt_xchg_slave`) misses setup at WC by 4.3 ps after one attempt, on the
+  recovery check from the `rst_n` port through its buffer tree to the entry
+  timers. The servo had not finished routing. The exchange engine's own top
+  (role decode, request arbitration and counters) is timed only in
   `make synth`.
 - `make gl-test` has not run. Three builds of the gate-level two-node bench
   in Verilator were stopped by the machine's memory limit (24 GB shared with
@@ -327,6 +343,10 @@ crossing hazard on a clk reset.
 - After two realignments of the link, port 0 counted three link-down events
   in `link_idle_roles`. The cause has not been traced, and the test checks
   that the count rises.
+- Two cover points of the test plan were never hit by the suite:
+  `c_rollover_entry_open` (a seconds rollover while an exchange entry is
+  open) and `c_dac_rail_high` (the DAC word at its upper rail). The tests
+  `rollover_exchange` and `dac_saturation` pass without reaching them.
 - Several tests read bench-visible state inside the core (the time base
   value, exchange records, servo status and the active calibration) besides
   the ports and registers.
