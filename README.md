@@ -245,8 +245,8 @@ measured while other builds were loading the machine.
 | Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
 | Mutants run in CI (unit benches and quick proofs) | every one killed, proved equivalent or waived (two at most) | 12 of 12: 10 killed, 2 proved equivalent, in 450 s | 2^10 | 2^14 | `make mutants MUTANTS=M05,M08,M12,M13,M14,M19,M20,M23,M24,M28,M29,M30` |
 | All 30 mutants | as above | 18 top-level rows not run to a verdict on this commit (see the known issues) | 2^10 | 2^14 | `make mutants` |
-| Per-landing CI on a clean clone, eight cores | 30 min | not yet measured on this commit | | | `bash .ci/run` |
-| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps | | | `make synth` |
+| Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min | | | `bash .ci/run` |
+| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps, before the master stop fix and the APB start delay | | | `make synth` |
 | Cells after synthesis, default build | | 141,736 | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
 | Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` |
@@ -317,7 +317,7 @@ crossing hazard on a clk reset.
 - `make steady-full` (full ratio, default interval) has not been run, and
   lock at the longest sync interval (design review DR-3) has no test.
 - `make options` has run on the default, no_port1 and short_ratio builds
-  (all pass). The no_pps, no_events and minimal builds are covered by lint
+  (all pass, on an earlier commit with `-O0` builds). The no_pps, no_events and minimal builds are covered by lint
   and elaboration only.
 - The worst clk setup path before placement runs from the exchange engine's
   registered slave-port decode through the port input mux into the slave
