@@ -231,7 +231,7 @@ measured while other builds were loading the machine.
 | Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.171 / 0.212 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
 | Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
 | Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 62.3 / 32.0 sync intervals (57 / 30 records) | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
-| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | 0.05 ps, 5.37 ps, 19.0 ps on the previous release of the RTL (2,800 s wall); the run on this commit had not finished | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
+| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | 0.05 ps, 5.37 ps, 19.0 ps (2,800 s wall), measured before the role-decode register and the master stop fix; the run on this RTL had not finished | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
 | Steady-state offset at the full ratio and the default interval | within 50 ps, at most 15 ps | not measured | 2^14 | 2^17 | `make steady-full` |
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 10 resets (50 in an earlier run, same range) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (`+RESETS=10`) |
