@@ -264,6 +264,7 @@ The following table lists the units laid out by `make pnr`.
 | `wtt_xchg_arith` | 15,819 | 0 | 0 | +141.8 | +33.8 | +1056.3 | +38.3 |
 | `wtt_xchg_master` | 6,128 | 0 | 0 | +740.5 | +16.8 | +1186.0 | +38.3 |
 | `wtt_ddmtd` | 14,979 | 0 | 0 | +788.8 | +24.3 | +1346.4 | +23.8 |
+| `wtt_servo` | 16,431 | 0 | 0 | +156.4 | +33.0 | +1075.5 | +36.4 |
 | `wtt_xchg_slave` | 13,638 | 0 | 0 | -4.3 | +25.5 | +597.7 | +37.1 |
 | `wtt_regs` | failed at clock-tree synthesis, see the known issues | | | | | | |
 
@@ -300,14 +301,14 @@ crossing hazard on a clk reset.
   requirements name, because eqy's partitioned check fails on the mutated
   flop's own partition.
 - `make pnr` has not passed every unit. The time base, framer, DDMTD
-  detector, merger, PPS and event unit, exchange arithmetic and master meet
-  every check. The register file failed twice at clock-tree synthesis, where
+  detector, merger, PPS and event unit, exchange arithmetic and master and
+  the servo meet every check. The register file failed twice at clock-tree synthesis, where
   hold repair reached the buffer limit with about 6,000 failing endpoints
   (worst -239 ps at WC) on its record and time-snapshot flops, and those
   runs predate the APB start delay after `presetn`. The exchange table
   (`wtt_xchg_slave`) misses setup at WC by 4.3 ps after one attempt, on the
   recovery check from the `rst_n` port through its buffer tree to the entry
-  timers. The servo had not finished routing. The exchange engine's own top
+  timers. The exchange engine's own top
   (role decode, request arbitration and counters) is timed only in
   `make synth`.
 - `make gl-test` has not run. Three builds of the gate-level two-node bench
