@@ -231,7 +231,7 @@ measured while other builds were loading the machine.
 | Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.171 / 0.212 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
 | Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
 | Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 62.3 / 32.0 sync intervals (57 / 30 records) | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
-| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | 0.05 ps, 5.37 ps, 19.0 ps (2,800 s wall), measured before the role-decode register and the master stop fix; the run on this RTL had not finished | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
+| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | 0.10 ps, 5.38 ps, 17.51 ps (5,339 s wall on a loaded machine) | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
 | Steady-state offset at the full ratio and the default interval | within 50 ps, at most 15 ps | not measured | 2^14 | 2^17 | `make steady-full` |
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 10 resets (50 in an earlier run, same range) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (`+RESETS=10`) |
@@ -245,7 +245,7 @@ measured while other builds were loading the machine.
 | Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
 | Mutants run in CI (unit benches and quick proofs) | every one killed, proved equivalent or waived (two at most) | 12 of 12: 10 killed, 2 proved equivalent, in 450 s | 2^10 | 2^14 | `make mutants MUTANTS=M05,M08,M12,M13,M14,M19,M20,M23,M24,M28,M29,M30` |
 | All 30 mutants | as above | 18 top-level rows not run to a verdict on this commit (see the known issues) | 2^10 | 2^14 | `make mutants` |
-| Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min | | | `bash .ci/run` |
+| Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min and the steady-state verdict after 122 min | | | `bash .ci/run` |
 | Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps, before the master stop fix and the APB start delay | | | `make synth` |
 | Cells after synthesis, default build | | 141,736 | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
