@@ -286,8 +286,11 @@ crossing hazard on a clk reset.
   the assertions, evaluating triggers and resuming timed processes), 24 % in
   the two cores and 6 % in the bench models. Jitter puts every edge in its
   own time step (about 13 per local-clock cycle), so no change to the models
-  sped the bench up. On a two-core machine the CI would exceed its time
-  limit.
+  sped the bench up. A check run of an earlier version of `.ci/run` under
+  extra load took 122 minutes to its steady-state verdict. The committed
+  script builds the plain bench first and runs the rest at a lower priority
+  beside the steady-state run, and has not been timed. On a two-core machine
+  the CI would exceed its time limit.
 - Of the 30 mutants, CI runs the 12 whose tests are unit benches or
   equivalence proofs of a few seconds (all killed or proved equivalent). The
   other 18 need the whole bench verilated again per row, 15 minutes or more
