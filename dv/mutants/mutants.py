@@ -7,7 +7,8 @@ copy of the repository and run against the test named in the row.
 
   mutants.py draw PREFIX=TEST ... [--count N] [--seed S]  add rows (never rewrites);
       PREFIX matches the file name after wtt_, the longest match wins
-  mutants.py run [--only ID,...] [--jobs J] [--limit S]  apply and run each row
+  mutants.py run [--only ID,...] [--jobs J] [--limit S] [--copies]  apply and run each row
+  mutants.py schema  build the schema bench of the top-level rows alone
 
 The test column names a top-level test of the suite, a unit bench target
 (unit-...), or equiv:MODULE for a fault that is proved equivalent on that
@@ -124,20 +125,196 @@ def draw(args):
     print(f"added {len(added)} rows")
 
 
-def apply(row, dest):
-    """Replace the drawn line, found by its text nearest its recorded number."""
-    path = dest / row["file"]
+def draw_commit(row):
+    """The commit that added the row to the table, or None without history."""
+    out = subprocess.run(["git", "log", "--reverse", "--format=%H", "-S", f"{row['id']}\t", "--",
+                          str(TABLE.relative_to(REPO))],
+                         cwd=REPO, capture_output=True, text=True)
+    commits = out.stdout.split()
+    return commits[0] if out.returncode == 0 and commits else None
+
+
+def locate(row):
+    """Index of the drawn line in the current file, or None if it is gone.
+
+    The recorded number refers to the file as it was when the row was drawn.
+    It is carried through every later change of the file with git diff, so
+    that a line with the same text elsewhere (a reset branch, say) is never
+    taken instead. A line that was itself changed is gone. Without history
+    only a unique match of the text is taken.
+    """
+    path = REPO / row["file"]
     if not path.exists():
+        return None
+    lines = path.read_text().splitlines()
+    commit = draw_commit(row)
+    if commit is None:
+        matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+        return matches[0] if len(matches) == 1 else None
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", row["file"]], cwd=REPO,
+                          capture_output=True, text=True, check=True).stdout
+    number = int(row["line"])
+    shift = 0
+    for hunk in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", diff, re.M):
+        start, removed = int(hunk.group(1)), int(hunk.group(2) or 1)
+        added = int(hunk.group(3) or 1)
+        if removed and start <= number < start + removed:
+            return None
+        # A pure insertion is placed after its start line
+        if (start + removed <= number) if removed else (start < number):
+            shift += added - removed
+    index = number + shift - 1
+    if not 0 <= index < len(lines) or lines[index].strip() != row["old"]:
+        return None
+    return index
+
+
+def apply(row, dest):
+    """Replace the drawn line in the copy with the row's new text."""
+    index = locate(row)
+    if index is None:
         return False
+    path = dest / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return False
-    number = min(matches, key=lambda n: abs(n + 1 - int(row["line"])))
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
+
+
+# -----------------------------------------------------------------------------
+# Mutant schema of the top-level rows
+# -----------------------------------------------------------------------------
+#
+# Every top-level row is built into one copy of the repository, so that the
+# two-node bench is verilated and compiled once for all of them. On each
+# drawn line the changed part is replaced by a choice between the new and
+# the old text on a package variable, which the bench reads from +MUTANT=N
+# (N is the row's number, and 0 or no plusarg keeps every line as drawn):
+#
+#   - The smallest parenthesized group of the old line that holds every
+#     changed character (and is not the argument list of a call) becomes
+#     ((wtt_mutant_pkg::mutant_sel == N) ? (new group) : (old group)). An if
+#     condition is such a group, as are the operands in M04, M06, M07, M17
+#     and M21.
+#   - A line without such a group that is an assignment (x <= e; x = e;
+#     assign x = e;) keeps its left side, and its right side becomes
+#     (mutant_sel == N) ? (new) : (old). This covers M03, M10, M11, M16, M18,
+#     M22, M25 and M26.
+#   - Any other line is not put in the schema, and its row is run on a copy
+#     of its own as the unit rows are.
+#
+# The product files are never changed. The schema exists only under build/.
+
+SCHEMA_PKG = """\
+package wtt_mutant_pkg;
+  int unsigned mutant_sel = 0;
+endpackage
+"""
+
+SCHEMA_READ = """\
+
+  initial begin
+    if (!$value$plusargs("MUTANT=%d", wtt_mutant_pkg::mutant_sel)) begin
+      wtt_mutant_pkg::mutant_sel = 0;
+    end
+    $display("MUTANT %0d", wtt_mutant_pkg::mutant_sel);
+  end
+"""
+
+SELECT = "wtt_mutant_pkg::mutant_sel"
+
+
+def groups(text):
+    """Spans (open, close) of the balanced parentheses of a line."""
+    stack, spans = [], []
+    for index, char in enumerate(text):
+        if char == "(":
+            stack.append(index)
+        elif char == ")" and stack:
+            spans.append((stack.pop(), index))
+    return spans
+
+
+def top_level_comma(text):
+    depth = 0
+    for char in text:
+        depth += (char in "([{") - (char in ")]}")
+        if char == "," and depth == 0:
+            return True
+    return False
+
+
+def schema_line(old, new, number):
+    """The old line with its change selected by mutant number, or None."""
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while (suffix < min(len(old), len(new)) - prefix
+           and old[len(old) - 1 - suffix] == new[len(new) - 1 - suffix]):
+        suffix += 1
+    end_old = len(old) - suffix
+    growth = len(new) - len(old)
+    test = f"({SELECT} == {number})"
+
+    spans = sorted((close - open_, open_, close) for open_, close in groups(old)
+                   if open_ < prefix and close >= end_old)
+    for _, open_, close in spans:
+        caller = old[:open_].rstrip()
+        if open_ > 0 and old[open_ - 1] not in " (!~&|^" and not caller.endswith(("if", "'")):
+            continue
+        old_group = old[open_:close + 1]
+        new_group = new[open_:close + 1 + growth]
+        if top_level_comma(old_group[1:-1]) or (0, len(new_group) - 1) not in groups(new_group):
+            continue
+        return f"{old[:open_]}({test} ? {new_group} : {old_group}){old[close + 1:]}"
+
+    assignment = re.compile(r"^((?:assign\s+)?[\w.\[\]:]+\s*(?:<=|=)\s*)(.*);$")
+    old_match, new_match = assignment.match(old), assignment.match(new)
+    if old_match and new_match and old_match.group(1) == new_match.group(1):
+        return f"{old_match.group(1)}{test} ? ({new_match.group(2)}) : ({old_match.group(2)});"
+    return None
+
+
+def number_of(row):
+    return int(row["id"].lstrip("M"))
+
+
+def build_schema(rows, dest):
+    """Copy the repository and select every row's change on its number.
+
+    Returns the rows placed in the schema and, for the others, the reason.
+    """
+    copy_tree(dest)
+    placed, left = [], {}
+    for row in rows:
+        index = locate(row)
+        if index is None:
+            left[row["id"]] = "line gone"
+            continue
+        path = dest / row["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        if lines[index].strip() != row["old"]:
+            left[row["id"]] = "line shared with another row"
+            continue
+        text = schema_line(row["old"], row["new"], number_of(row))
+        if text is None:
+            left[row["id"]] = "no schema"
+            continue
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + text + "\n"
+        path.write_text("".join(lines))
+        placed.append(row)
+
+    (dest / "rtl" / "wtt_mutant_pkg.sv").write_text(SCHEMA_PKG)
+    file_list = dest / "rtl" / "wtt.f"
+    file_list.write_text("rtl/wtt_mutant_pkg.sv\n" + file_list.read_text())
+    bench = dest / "dv" / "tb" / "wtt_tb_top.sv"
+    text = bench.read_text()
+    header_end = text.index("\n);\n", text.index("module wtt_tb_top")) + len("\n);\n")
+    bench.write_text(text[:header_end] + SCHEMA_READ + text[header_end:])
+    return placed, left
 
 
 def suite_entry(name):
@@ -284,18 +461,35 @@ def copy_tree(dest):
         shutil.copy2(REPO / name, target)
 
 
+def sync_tree(source, dest):
+    """Copy only the files whose text differs, so that make keeps a current bench."""
+    for path in source.rglob("*"):
+        if path.is_dir():
+            continue
+        target = dest / path.relative_to(source)
+        if target.exists() and target.read_bytes() == path.read_bytes():
+            continue
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(path, target)
+
+
+def job_env():
+    # Copies differ in a few lines, so a shared compiler cache keeps rebuilds short
+    env = dict(os.environ, DV_JOBS=os.environ.get("DV_JOBS", "2"),
+               UNIT_JOBS=os.environ.get("UNIT_JOBS", "2"))
+    env.setdefault("OBJCACHE", "ccache")
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    env.setdefault("CCACHE_BASEDIR", str(REPO / "build" / "mutants"))
+    env.setdefault("CCACHE_NOHASHDIR", "1")
+    return env
+
+
 def run_one(row, limit):
     dest = REPO / "build" / "mutants" / row["id"]
     copy_tree(dest)
     if not apply(row, dest):
         return "line gone"
-
-    # Copies differ in one line, so a shared compiler cache keeps rebuilds short
-    env = dict(os.environ, DV_JOBS="2", UNIT_JOBS="2")
-    env.setdefault("OBJCACHE", "ccache")
-    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
-    env.setdefault("CCACHE_BASEDIR", str(REPO / "build" / "mutants"))
-    env.setdefault("CCACHE_NOHASHDIR", "1")
+    env = job_env()
 
     if row["test"].startswith("equiv:"):
         return prove(row["test"].split(":", 1)[1], dest, limit)
@@ -322,6 +516,48 @@ def run_one(row, limit):
     return verdict(logs[-1], row["test"], seed) if logs else "no log"
 
 
+SCHEMA_DIR = REPO / "build" / "mutants" / "schema"
+
+
+def top_level(row):
+    return not row["test"].startswith(("unit-", "equiv:"))
+
+
+def schema_build(rows, limit):
+    """Generate the schema copy and build its bench once. Returns the placed
+    rows, the rows left out with their reasons, and the build outcome."""
+    staging = REPO / "build" / "mutants" / "schema.new"
+    placed, left = build_schema(rows, staging)
+    sync_tree(staging, SCHEMA_DIR)
+    shutil.rmtree(staging, ignore_errors=True)
+    code, output = call(["make", "-s", "dv-build"], SCHEMA_DIR, job_env(), limit)
+    (SCHEMA_DIR / "build").mkdir(exist_ok=True)
+    (SCHEMA_DIR / "build" / "schema_build.out").write_text(output)
+    outcome = "timeout" if code is None else "built" if code == 0 else "no build"
+    return placed, left, outcome
+
+
+def schema_test(name, number, limit):
+    """Run a suite test on the schema bench with one mutant selected."""
+    seed, problem = suite_entry(name)
+    if problem:
+        return problem
+    logs = SCHEMA_DIR / "build" / "mutant_logs" / f"M{number:02d}"
+    shutil.rmtree(logs, ignore_errors=True)
+    code, _ = call(["make", "-s", "test", f"TEST={name}", f"SEED={seed}",
+                    f"TEST_ARGS=+MUTANT={number}", f"DV_LOG_DIR=build/mutant_logs/M{number:02d}"],
+                   SCHEMA_DIR, job_env(), limit)
+    if code is None:
+        return "timeout"
+    log = logs / f"{name}_{seed}.log"
+    if not log.exists():
+        return "no log"
+    # The bench prints the number it read, so a lost plusarg never counts
+    if not re.search(rf"^MUTANT {number}$", log.read_text(errors="replace"), re.M):
+        return "no selection"
+    return verdict(log, name, seed)
+
+
 def run(args):
     rows = load()
     if args.only:
@@ -332,16 +568,63 @@ def run(args):
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     print(f"{len(rows)} mutants, {jobs} at a time, {args.limit} s limit each", flush=True)
     start = time.monotonic()
-    results = []
+    outcomes = {}
+
+    def report(row, outcome, seconds):
+        outcomes[row["id"]] = outcome
+        print(f"{row['id']} {row['file']} {row['test']} {outcome} ({seconds:.0f} s)", flush=True)
 
     def task(row):
         begin = time.monotonic()
-        return run_one(row, args.limit), time.monotonic() - begin
+        return row, run_one(row, args.limit), time.monotonic() - begin
 
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, (outcome, seconds) in zip(rows, pool.map(task, rows)):
-            results.append((row["id"], outcome))
-            print(f"{row['id']} {row['file']} {row['test']} {outcome} ({seconds:.0f} s)", flush=True)
+    # The schema bench builds beside the rows that run on copies of their own
+    top = [row for row in rows if top_level(row)] if not args.copies else []
+    with ThreadPoolExecutor(max_workers=1) as builder:
+        build = builder.submit(schema_build, top, args.limit) if top else None
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            own = [row for row in rows if row not in top]
+            pending = [pool.submit(task, row) for row in own]
+            for future in pending:
+                report(*future.result())
+
+            if build is not None:
+                begin = time.monotonic()
+                placed, left, outcome = build.result()
+                print(f"schema: {len(placed)} rows, bench {outcome} in "
+                      f"{time.monotonic() - begin:.0f} s after the rows above", flush=True)
+                for row in top:
+                    if row["id"] in left:
+                        pending.append(pool.submit(task, row))
+                if outcome != "built":
+                    for row in placed:
+                        report(row, f"schema {outcome}", 0)
+                    placed = []
+
+                # Every test also runs with no mutant selected, and a row
+                # counts only where that run passes
+                def schema_task(name, number):
+                    begin = time.monotonic()
+                    return schema_test(name, number, args.limit), time.monotonic() - begin
+
+                baseline = {name: pool.submit(schema_task, name, 0)
+                            for name in dict.fromkeys(row["test"] for row in placed)}
+                selected = [(row, pool.submit(schema_task, row["test"], number_of(row)))
+                            for row in placed]
+                clean = {}
+                for name, future in baseline.items():
+                    outcome, seconds = future.result()
+                    clean[name] = outcome == "SURVIVED"
+                    print(f"M00 {name} with no mutant: "
+                          f"{'passes' if clean[name] else outcome} ({seconds:.0f} s)", flush=True)
+                for row, future in selected:
+                    outcome, seconds = future.result()
+                    report(row, outcome if clean[row["test"]] else "test fails with no mutant",
+                           seconds)
+                for future in pending[len(own):]:
+                    report(*future.result())
+
+    results = [(row["id"], outcomes[row["id"]]) for row in rows]
     waived = waivers()
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"more than {MAX_WAIVERS} waivers")
@@ -380,7 +663,19 @@ def main():
     r.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "0")),
                    help="default: MUTANT_JOBS, else half the cores")
     r.add_argument("--limit", type=int, default=3600, help="wall-clock seconds per mutant")
+    r.add_argument("--copies", action="store_true",
+                   help="run the top-level rows on copies of their own, not on the schema")
+    b = sub.add_parser("schema", help="build the schema bench of the top-level rows only")
+    b.add_argument("--limit", type=int, default=3600)
     args = parser.parse_args()
+    if args.command == "schema":
+        begin = time.monotonic()
+        placed, left, outcome = schema_build([row for row in load() if top_level(row)], args.limit)
+        print(f"schema: {' '.join(row['id'] for row in placed)}; bench {outcome} in "
+              f"{time.monotonic() - begin:.0f} s")
+        for name, reason in left.items():
+            print(f"{name} left out: {reason}")
+        return 0 if outcome == "built" else 1
     if args.command == "draw":
         draw(args)
         return 0
