@@ -542,10 +542,12 @@ def schema_test(name, number, limit):
     seed, problem = suite_entry(name)
     if problem:
         return problem
-    logs = SCHEMA_DIR / "build" / "mutant_logs" / f"M{number:02d}"
+    # Each run has a folder of its own, and the runs with no mutant one per test
+    folder = f"M{number:02d}" if number else f"M00_{name}"
+    logs = SCHEMA_DIR / "build" / "mutant_logs" / folder
     shutil.rmtree(logs, ignore_errors=True)
     code, _ = call(["make", "-s", "test", f"TEST={name}", f"SEED={seed}",
-                    f"TEST_ARGS=+MUTANT={number}", f"DV_LOG_DIR=build/mutant_logs/M{number:02d}"],
+                    f"TEST_ARGS=+MUTANT={number}", f"DV_LOG_DIR=build/mutant_logs/{folder}"],
                    SCHEMA_DIR, job_env(), limit)
     if code is None:
         return "timeout"
