@@ -580,10 +580,13 @@ def run(args):
         begin = time.monotonic()
         return row, run_one(row, args.limit), time.monotonic() - begin
 
-    # The schema bench builds beside the rows that run on copies of their own
+    # The schema bench builds beside the rows that run on copies of their own.
+    # It always holds every top-level row of the table, so that a run of a
+    # few rows finds the same bench current.
     top = [row for row in rows if top_level(row)] if not args.copies else []
+    every = [row for row in load() if top_level(row)]
     with ThreadPoolExecutor(max_workers=1) as builder:
-        build = builder.submit(schema_build, top, args.limit) if top else None
+        build = builder.submit(schema_build, every, args.limit) if top else None
         with ThreadPoolExecutor(max_workers=jobs) as pool:
             own = [row for row in rows if row not in top]
             pending = [pool.submit(task, row) for row in own]
@@ -595,6 +598,7 @@ def run(args):
                 placed, left, outcome = build.result()
                 print(f"schema: {len(placed)} rows, bench {outcome} in "
                       f"{time.monotonic() - begin:.0f} s after the rows above", flush=True)
+                placed = [row for row in placed if row in top]
                 for row in top:
                     if row["id"] in left:
                         pending.append(pool.submit(task, row))
