@@ -12,7 +12,8 @@ copy of the repository and run against the test named in the row.
 
 The test column names a top-level test of the suite, a unit bench target
 (unit-...), or equiv:MODULE for a fault that is proved equivalent on that
-module. A run fails on a survivor and on a row that could not be run (no
+module. Top-level rows share one schema bench (see below) unless --copies is
+given. A run fails on a survivor and on a row that could not be run (no
 build, line gone, time-out, crash or an undecided proof).
 """
 import argparse
