@@ -142,6 +142,15 @@ changed. For a one-line change in `rtl/wtt_xchg_slave.sv`, 4 of the 42
 generated C++ files changed (2.6 MB of 77 MB), no header changed, and the
 precompiled headers and unchanged files were taken from the cache.
 
+The top-level mutant rows do not use copies of their own. `make mutants`
+writes one copy under `build/mutants/schema` in which the drawn line of every
+such row chooses between its old and new text on a package variable, and
+the bench sets that variable from `+MUTANT=N` (0, or no plusarg, selects the
+product's text everywhere). The bench is built once for all of these rows,
+every test they use also runs with `+MUTANT=0` and must pass, and each row
+then costs one run of its test. `dv/mutants/mutants.py` states how each
+line is rewritten. The product files are never changed.
+
 Verilator inlines every task of the APB model at each call in the tests,
 so the test code makes up about 64 MB of the 75 MB of generated C++ and
 most of a clean build.
@@ -243,8 +252,10 @@ measured while other builds were loading the machine.
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
 | Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
 | Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
-| Mutants run in CI (unit benches and quick proofs) | every one killed, proved equivalent or waived (two at most) | 12 of 12: 10 killed, 2 proved equivalent, in 450 s | 2^10 | 2^14 | `make mutants MUTANTS=M05,M08,M12,M13,M14,M19,M20,M23,M24,M28,M29,M30` |
-| All 30 mutants | as above | 18 top-level rows not run to a verdict on this commit (see the known issues) | 2^10 | 2^14 | `make mutants` |
+| Mutants, all 30 rows | every one killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 undecided and waived (M01, M02), from runs of the row groups below. The 10 unit-bench rows were killed in a run of an earlier commit (450 s with M05 and M29) and not run again since | 2^10 | 2^14 | `make mutants` |
+| Top-level mutant rows on the schema bench (15 rows) | | 15 killed, runs of 0 to 24 s, 99 s for all with the seven runs at `+MUTANT=0`, two at a time | 2^10 | 2^14 | `make mutants MUTANTS=M03,M04,M06,M07,M09,M10,M11,M15,M16,M17,M18,M21,M22,M25,M26` |
+| Schema bench build, two compile jobs, load average 14 to 19 | | 2,146 s (verilation 270 s) | 2^10 | | `make mutants` |
+| Mutant proofs on the unit alone (M27; M01 and M02) | | equivalent in 1,208 s; undecided in 346 and 403 s, waived | | | `make mutants MUTANTS=M27,M01,M02` |
 | Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min and the steady-state verdict after 122 min | | | `bash .ci/run` |
 | Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps, before the master stop fix and the APB start delay | | | `make synth` |
 | Cells after synthesis, default build | | 141,736 | | | `make synth` |
@@ -291,14 +302,26 @@ crossing hazard on a clk reset.
   script builds the plain bench first and runs the rest at a lower priority
   beside the steady-state run, and has not been timed. On a two-core machine
   the CI would exceed its time limit.
-- Of the 30 mutants, CI runs the 12 whose tests are unit benches or
-  equivalence proofs of a few seconds (all killed or proved equivalent). The
-  other 18 need the whole bench verilated again per row, 15 minutes or more
-  under load, and run only with `make mutants`. Of those, M04, M06, M10,
-  M16, M18 and M26 were killed in runs on an earlier commit with `-O0`
-  builds, M27 was proved equivalent by its proof run alone, M01 and M02 are waived (`dv/mutants/waivers.tsv`), and
-  M03, M07, M09, M11, M15, M17, M21, M22 and M25 have not yet been run to a
-  verdict.
+- Of the 30 mutants, M01 and M02 are waived (`dv/mutants/waivers.tsv`).
+  Their proofs on `wtt_framer` end undecided (346 and 403 s in `make
+  mutants MUTANTS=M01,M02`). The waiver of M01 names a counterexample at
+  depth 46 from an earlier proof, which this run did not reproduce.
+- M25 survived `xchg_followup_first`, in which no FOLLOW_UP claims the
+  slot of an older open entry. The record check of
+  `xchg_followup_claims_slot` kills it (wrong t1 on exchange n+4), and the
+  row now names that test. M07, M09, M11 and M17 now name
+  `xchg_master_queue_full`, which kills each in about 20 s against 36 to
+  92 s for `xchg_followup_first` (`make mutants`).
+- `+MUTANT=0` on the schema bench was checked only by the seven tests of
+  the top-level rows passing, not by comparing its logs with those of the
+  product bench.
+- The proof of M27 on `wtt_exchange` takes 1,208 s on one core, the longest
+  single mutant row in CI.
+- `.ci/run` with all 30 mutant rows has not been timed. The rows run in
+  the background beside the coverage run and the full-ratio lock test. They
+  add one bench build (36 minutes here with two jobs under load) and 20
+  minutes of proof on one core, and whether that lengthens the run was not
+  measured.
 - Mutants that only change a reset value are shown equivalent with a Yosys
   miter of the unit and ABC's `dprove`, not with eqy or mcy as the
   requirements name, because eqy's partitioned check fails on the mutated
