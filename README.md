@@ -252,8 +252,9 @@ measured while other builds were loading the machine.
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
 | Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
 | Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
-| Mutants, all 30 rows | every one killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 undecided and waived (M01, M02), from runs of the row groups below. The 10 unit-bench rows were killed in a run of an earlier commit (450 s with M05 and M29) and not run again since | 2^10 | 2^14 | `make mutants` |
+| Mutants, all 30 rows | every one killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 undecided and waived (M01, M02), from runs of the row groups below | 2^10 | 2^14 | `make mutants` |
 | Top-level mutant rows on the schema bench (15 rows) | | 15 killed, runs of 0 to 24 s, 99 s for all with the seven runs at `+MUTANT=0`, two at a time | 2^10 | 2^14 | `make mutants MUTANTS=M03,M04,M06,M07,M09,M10,M11,M15,M16,M17,M18,M21,M22,M25,M26` |
+| Unit-bench mutant rows (10 rows) | | 10 killed, 7 to 143 s each including the unit bench build, 309 s one at a time | 2^10 | 2^14 | `make mutants MUTANTS=M08,M12,M13,M14,M19,M20,M23,M24,M28,M30` |
 | Schema bench build, two compile jobs, load average 14 to 19 | | 2,146 s (verilation 270 s) | 2^10 | | `make mutants` |
 | Mutant proofs on the unit alone (M05, M29 and M27; M01 and M02) | | equivalent in 8, 5 and 1,208 s; undecided in 346 and 403 s, waived | | | `make mutants MUTANTS=M05,M29,M27,M01,M02` |
 | Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min and the steady-state verdict after 122 min | | | `bash .ci/run` |
