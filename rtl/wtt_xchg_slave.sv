@@ -430,35 +430,29 @@ module wtt_xchg_slave
   // Stamp data
   // ===========================================================================
 
+  // The stamps (about 1,600 flops) have no reset, to keep the rst_n tree small
+  // enough for the recovery check. Every read is qualified by a has_t bit.
   for (genvar k = 0; k < Slots; k++) begin : g_stamp
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp1_q[k] <= '0;
-      end else if (write1[k]) begin
+    always_ff @(posedge clk) begin
+      if (write1[k]) begin
         stamp1_q[k] <= stamp1_in;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp2_q[k] <= '0;
-      end else if (write2[k]) begin
+    always_ff @(posedge clk) begin
+      if (write2[k]) begin
         stamp2_q[k] <= stamp2_in;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp3_q[k] <= '0;
-      end else if (write3[k]) begin
+    always_ff @(posedge clk) begin
+      if (write3[k]) begin
         stamp3_q[k] <= stamp3_in;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp4_q[k] <= '0;
-      end else if (write4[k]) begin
+    always_ff @(posedge clk) begin
+      if (write4[k]) begin
         stamp4_q[k] <= stamp4_in;
       end
     end
@@ -468,16 +462,30 @@ module wtt_xchg_slave
   // Timeout counters
   // ===========================================================================
 
+  // The timers clear synchronously from a registered copy of the reset, so
+  // rst_n reaches no timer flop and the wide clear is a full-cycle path. An
+  // open wins over the clear, because the clear is still high in the first
+  // cycle after reset.
+  logic timer_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_clear_q <= 1'b1;
+    end else begin
+      timer_clear_q <= 1'b0;
+    end
+  end
+
   for (genvar k = 0; k < Slots; k++) begin : g_timer
     logic counting;
 
     assign counting = slot_valid[k] && !entry_q[k].ready && !expired[k];
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        timer_q[k] <= '0;
-      end else if (opened[k]) begin
+    always_ff @(posedge clk) begin
+      if (opened[k]) begin
         timer_q[k] <= regs_slave_timeout;
+      end else if (timer_clear_q) begin
+        timer_q[k] <= '0;
       end else if (counting) begin
         timer_q[k] <= timer_q[k] - 1'b1;
       end
