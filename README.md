@@ -311,7 +311,10 @@ crossing hazard on a clk reset.
   runs predate the APB start delay after `presetn`. The exchange table
   (`wtt_xchg_slave`) misses setup at WC by 4.3 ps after one attempt, on the
   recovery check from the `rst_n` port through its buffer tree to the entry
-  timers. The exchange engine's own top
+  timers. Since that run the timers clear synchronously from a registered
+  copy of `rst_n` and the stamp registers have no reset, which leaves about
+  130 of its 1,900 flops on the asynchronous reset. The table has not been
+  laid out again. The exchange engine's own top
   (role decode, request arbitration and counters) is timed only in
   `make synth`.
 - `make gl-test` has not run. Three builds of the gate-level two-node bench
