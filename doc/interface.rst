@@ -1009,7 +1009,12 @@ entries that want one, in the cycle after the SYNC stamp at the earliest.
 No DELAY_REQ is presented in a cycle with a step or a stop, with the
 entry's timeout, or with a SYNC stamp or FOLLOW_UP addressed to its slot,
 and it follows one cycle later if the entry still wants it. A DELAY_REQ not
-yet presented disappears with its entry. A DELAY_REQ transmit stamp is
+yet presented disappears with its entry. A DELAY_REQ already presented
+stays until the framer takes it, even after its entry is freed. When it is
+taken, the entry of its number that holds t2 at that step of the cycle
+(section 11.4) counts it as its own DELAY_REQ, whether that entry presented
+it or opened after it was presented, and then wants no other. At most one
+DELAY_REQ is therefore taken for each entry. A DELAY_REQ transmit stamp is
 stored as t3 only in the entry of its number whose DELAY_REQ was taken by
 the framer, that has no t3, and when the stamp carries the current epoch.
 Otherwise it is ignored and not counted, because its exchange was already
@@ -1864,6 +1869,9 @@ correct.
 +-------------+-----------------------------------------+------------------------------------------+
 | Slave table | DELAY_REQ presented when its entry is   | The marker still goes out, its stamp is  |
 |             | freed                                   | ignored                                  |
++-------------+-----------------------------------------+------------------------------------------+
+| Slave table | DELAY_REQ n held from a freed entry and | The new entry takes it as its own and    |
+|             | taken while a new entry n holds t2      | presents no DELAY_REQ n of its own       |
 +-------------+-----------------------------------------+------------------------------------------+
 | Engine      | Calibration commit during a computation | The running computation keeps its        |
 |             |                                         | calibration, the next one uses the new   |

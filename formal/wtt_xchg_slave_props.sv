@@ -30,6 +30,9 @@ module wtt_xchg_slave_props
     input logic          [        Slots-1:0][          15:0] slot_seq,
     input logic          [        Slots-1:0][          23:0] entry_q,
     input logic          [        Slots-1:0][     Slots-1:0] older_q,
+    input logic          [        Slots-1:0]                 opened,
+    input logic                                              present_load,
+    input logic          [$clog2(Slots)-1:0]                 present_slot,
     input logic                                              slave_top_ready,
     input logic                                              top_slave_take,
     input logic          [             15:0]                 slave_top_seq,
@@ -85,7 +88,8 @@ module wtt_xchg_slave_props
         (!chk_entry[i].has_t4 || chk_entry[i].has_t3) &&
         (!chk_entry[i].has_t3 || chk_entry[i].req_sent) &&
         (!chk_entry[i].req_sent || chk_entry[i].has_t2) &&
-        (!chk_entry[i].req_wanted || chk_entry[i].has_t2);
+        (!chk_entry[i].req_wanted || chk_entry[i].has_t2) &&
+        !(chk_entry[i].req_wanted && chk_entry[i].req_sent);
 
     // two ready entries are always ordered one way
     for (genvar j = 0; j < Slots; j++) begin : g_pair
@@ -136,8 +140,8 @@ module wtt_xchg_slave_props
   // The ports cannot bring the two into one cycle, so only the proof reaches
   // this case. The slot must be free or held by an older entry that is not
   // ready, and the stamp must carry the current epoch. A DELAY_REQ of the same
-  // number taken in that cycle is left out, because it needs a repeated SYNC
-  // number and marks the new entry as sent.
+  // number taken in that cycle was held from a freed entry, and the new entry
+  // takes it as its own.
   logic                        chk_same_sync;
   logic                        chk_same_follow;
   logic       [ SlotWidth-1:0] chk_same_slot;
@@ -147,6 +151,7 @@ module wtt_xchg_slave_props
   logic                        chk_same_stale_req;
   logic                        chk_same_now;
   logic                        chk_same_q;
+  logic                        chk_same_stale_q;
   logic       [ SlotWidth-1:0] chk_same_slot_q;
   logic       [          15:0] chk_same_seq_q;
   logic       [StampWidth-1:0] chk_same_t1_q;
@@ -167,17 +172,19 @@ module wtt_xchg_slave_props
   assign chk_same_stale_req = slave_framer_req_valid && framer_slave_req_ready &&
       (slave_framer_req_seq == merger_slave_stamp.seq);
   assign chk_same_now = chk_same_sync && chk_same_follow && !top_slave_stepped &&
-      (framer_slave_msg.seq == merger_slave_stamp.seq) && chk_same_room && !chk_same_stale_req;
+      (framer_slave_msg.seq == merger_slave_stamp.seq) && chk_same_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_same_q      <= 1'b0;
-      chk_same_slot_q <= '0;
-      chk_same_seq_q  <= '0;
-      chk_same_t1_q   <= '0;
-      chk_same_t2_q   <= '0;
+      chk_same_q       <= 1'b0;
+      chk_same_stale_q <= 1'b0;
+      chk_same_slot_q  <= '0;
+      chk_same_seq_q   <= '0;
+      chk_same_t1_q    <= '0;
+      chk_same_t2_q    <= '0;
     end else begin
       chk_same_q <= chk_same_now;
+      chk_same_stale_q <= chk_same_stale_req;
       chk_same_slot_q <= chk_same_slot;
       chk_same_seq_q <= merger_slave_stamp.seq;
       chk_same_t1_q <= {
@@ -189,17 +196,53 @@ module wtt_xchg_slave_props
     end
   end
 
-  // one open entry with t1 and t2 of the pair, its DELAY_REQ wanted once
+  // one open entry with t1 and t2 of the pair, its DELAY_REQ wanted or taken
   assign chk_same_entry = chk_entry[chk_same_slot_q];
   assign chk_same_entry_ok = chk_same_entry.valid && !chk_same_entry.ready &&
       (chk_same_entry.seq == chk_same_seq_q) && chk_same_entry.has_t1 &&
-      chk_same_entry.has_t2 && chk_same_entry.req_wanted && !chk_same_entry.req_sent &&
+      chk_same_entry.has_t2 && (chk_same_entry.req_wanted == !chk_same_stale_q) &&
+      (chk_same_entry.req_sent == chk_same_stale_q) &&
       !chk_same_entry.has_t3 && !chk_same_entry.has_t4 &&
       (stamp1_q[chk_same_slot_q] == chk_same_t1_q) && (stamp2_q[chk_same_slot_q] == chk_same_t2_q);
 
   // neither arrival is dropped, and at most the older entry is replaced
   assign chk_same_counts_ok = (slave_top_unknown_seq == '0) &&
       (slave_top_slot_reuse <= CountNumWidth'(1));
+
+  // ===========================================================================
+  // One DELAY_REQ per entry
+  // ===========================================================================
+
+  // A request taken in the cycle that a new entry of its number opens can
+  // only be held from a freed entry. If the new entry holds t2, it takes that
+  // request as its own and wants no other.
+  logic                 chk_accept;
+  logic [SlotWidth-1:0] chk_accept_slot;
+  logic                 chk_adopt_q;
+  logic [SlotWidth-1:0] chk_adopt_slot_q;
+  logic [         15:0] chk_adopt_seq_q;
+  logic                 chk_adopt_hit;
+  logic                 chk_adopt_ok;
+
+  assign chk_accept      = slave_framer_req_valid && framer_slave_req_ready;
+  assign chk_accept_slot = slave_framer_req_seq[SlotWidth-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_adopt_q      <= 1'b0;
+      chk_adopt_slot_q <= '0;
+      chk_adopt_seq_q  <= '0;
+    end else begin
+      chk_adopt_q      <= chk_accept && opened[chk_accept_slot];
+      chk_adopt_slot_q <= chk_accept_slot;
+      chk_adopt_seq_q  <= slave_framer_req_seq;
+    end
+  end
+
+  assign chk_adopt_hit = chk_adopt_q && chk_entry[chk_adopt_slot_q].valid &&
+      (chk_entry[chk_adopt_slot_q].seq == chk_adopt_seq_q) && chk_entry[chk_adopt_slot_q].has_t2;
+  assign chk_adopt_ok = chk_entry[chk_adopt_slot_q].req_sent &&
+      !chk_entry[chk_adopt_slot_q].req_wanted;
 
   // ===========================================================================
   // Properties
@@ -236,10 +279,16 @@ module wtt_xchg_slave_props
       // SYNC stamp n and FOLLOW_UP n together give one entry and one DELAY_REQ
       f_same_cycle_entry : assert (!chk_same_q || chk_same_entry_ok);
       f_same_cycle_counts : assert (!chk_same_now || chk_same_counts_ok);
+      // a DELAY_REQ is presented only for an entry that has none taken
+      f_one_request : assert (!present_load || !chk_entry[present_slot].req_sent);
+      // a held DELAY_REQ n taken as a new entry n opens belongs to that entry
+      f_held_request : assert (!chk_adopt_hit || chk_adopt_ok);
       f_cover_held : cover (chk_offered_q && slave_top_ready && top_slave_take);
       f_cover_same_cycle : cover (chk_same_now && !slot_valid[chk_same_slot]);
       f_cover_same_cycle_reuse : cover (chk_same_now && slot_valid[chk_same_slot]);
       f_cover_same_cycle_entry : cover (chk_same_q && chk_same_entry_ok);
+      f_cover_same_cycle_stale : cover (chk_same_q && chk_same_stale_q && chk_same_entry_ok);
+      f_cover_held_request : cover (chk_adopt_hit);
     end
   end
 `else
@@ -274,8 +323,18 @@ module wtt_xchg_slave_props
   a_same_cycle_counts :
   assert property (@(posedge clk) disable iff (!rst_n) chk_same_now |-> chk_same_counts_ok);
 
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    present_load |-> !chk_entry[present_slot].req_sent);
+
+  a_held_request :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_adopt_hit |-> chk_adopt_ok);
+
   c_same_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) chk_same_now);
+
+  c_held_request :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_adopt_hit);
 `endif
 
   // verilator lint_on SYNCASYNCNET
@@ -307,6 +366,9 @@ bind wtt_xchg_slave wtt_xchg_slave_props #(
     .slot_seq                (slot_seq),
     .entry_q                 (entry_q),
     .older_q                 (older_q),
+    .opened                  (opened),
+    .present_load            (present_load),
+    .present_slot            (present_slot),
     .slave_top_ready         (slave_top_ready),
     .top_slave_take          (top_slave_take),
     .slave_top_seq           (slave_top_seq),

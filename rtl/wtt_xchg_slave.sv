@@ -378,9 +378,14 @@ module wtt_xchg_slave
       if (present_load && (present_slot == SlotWidth'(k))) begin
         entry.req_wanted = 1'b0;
       end
+
+      // A request still held from a freed entry of the same number is taken
+      // as this entry's own, which then presents none. The master answers
+      // every DELAY_REQ n, so a second one would leave a DELAY_RESP n over.
       if (accept_event && (accept_slot == SlotWidth'(k)) && entry.valid &&
           (entry.seq == slave_framer_req.seq) && entry.has_t2) begin
-        entry.req_sent = 1'b1;
+        entry.req_sent   = 1'b1;
+        entry.req_wanted = 1'b0;
       end
 
       // completion check, with the stamps of this cycle
@@ -519,7 +524,8 @@ module wtt_xchg_slave
   // ===========================================================================
 
   // A presented request is held until taken, even after its entry is freed,
-  // so the marker still goes out and its stamp is then ignored.
+  // so the marker still goes out. Its stamp is ignored unless a new entry of
+  // the same number holding t2 was open when it was taken.
   seq_t present_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

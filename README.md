@@ -340,10 +340,16 @@ crossing hazard on a clk reset.
   section 11.5). The round-trip bound or the step threshold keeps it from
   steering, as `xchg_marker_seq_double_error` shows at 2^14 and 2^17.
 - A DELAY_REQ n still held after its entry was freed, and taken by the
-  framer in the cycle that a new entry n opens, marks the new entry as sent.
-  A second DELAY_REQ n then goes out and its DELAY_RESP counts
-  `unknown_seq`. It needs a repeated SYNC number and is not covered by a
-  test or proof.
+  framer while no entry n holds t2, goes out with no entry to claim it. If a
+  new entry n then has its own t3 when the master's answer arrives, that
+  DELAY_RESP is stored as its t4 and the record pairs two different markers.
+  This needs a SYNC number repeated within about one round trip. After a
+  master reset, its quiet period of twice XCHG_TIMEOUT keeps the numbers
+  apart when XCHG_TIMEOUT exceeds the round trip. No test or proof covers
+  the case. A held DELAY_REQ n taken while a new entry n holds t2 is
+  counted as that entry's own, which the exchange-table proof checks
+  (`one_request` and `held_request` in `make formal`), but no test of the
+  two-node bench reaches it.
 - With the phase-loop gains for 2^14, a first PHASE entry on an offset of a
   few ns can move the frequency past the unlock threshold, so the servo
   falls back to FREQ once before it locks.
