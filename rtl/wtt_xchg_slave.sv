@@ -378,9 +378,14 @@ module wtt_xchg_slave
       if (present_load && (present_slot == SlotWidth'(k))) begin
         entry.req_wanted = 1'b0;
       end
+
+      // A request still held from a freed entry of the same number is taken
+      // as this entry's own, which then presents none. The master answers
+      // every DELAY_REQ n, so a second one would leave a DELAY_RESP n over.
       if (accept_event && (accept_slot == SlotWidth'(k)) && entry.valid &&
           (entry.seq == slave_framer_req.seq) && entry.has_t2) begin
-        entry.req_sent = 1'b1;
+        entry.req_sent   = 1'b1;
+        entry.req_wanted = 1'b0;
       end
 
       // completion check, with the stamps of this cycle
@@ -430,35 +435,29 @@ module wtt_xchg_slave
   // Stamp data
   // ===========================================================================
 
+  // The stamps (about 1,600 flops) have no reset, to keep the rst_n tree small
+  // enough for the recovery check. Every read is qualified by a has_t bit.
   for (genvar k = 0; k < Slots; k++) begin : g_stamp
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp1_q[k] <= '0;
-      end else if (write1[k]) begin
+    always_ff @(posedge clk) begin
+      if (write1[k]) begin
         stamp1_q[k] <= stamp1_in;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp2_q[k] <= '0;
-      end else if (write2[k]) begin
+    always_ff @(posedge clk) begin
+      if (write2[k]) begin
         stamp2_q[k] <= stamp2_in;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp3_q[k] <= '0;
-      end else if (write3[k]) begin
+    always_ff @(posedge clk) begin
+      if (write3[k]) begin
         stamp3_q[k] <= stamp3_in;
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        stamp4_q[k] <= '0;
-      end else if (write4[k]) begin
+    always_ff @(posedge clk) begin
+      if (write4[k]) begin
         stamp4_q[k] <= stamp4_in;
       end
     end
@@ -468,16 +467,30 @@ module wtt_xchg_slave
   // Timeout counters
   // ===========================================================================
 
+  // The timers clear synchronously from a registered copy of the reset, so
+  // rst_n reaches no timer flop and the wide clear is a full-cycle path. An
+  // open wins over the clear, because the clear is still high in the first
+  // cycle after reset.
+  logic timer_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_clear_q <= 1'b1;
+    end else begin
+      timer_clear_q <= 1'b0;
+    end
+  end
+
   for (genvar k = 0; k < Slots; k++) begin : g_timer
     logic counting;
 
     assign counting = slot_valid[k] && !entry_q[k].ready && !expired[k];
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        timer_q[k] <= '0;
-      end else if (opened[k]) begin
+    always_ff @(posedge clk) begin
+      if (opened[k]) begin
         timer_q[k] <= regs_slave_timeout;
+      end else if (timer_clear_q) begin
+        timer_q[k] <= '0;
       end else if (counting) begin
         timer_q[k] <= timer_q[k] - 1'b1;
       end
@@ -511,7 +524,8 @@ module wtt_xchg_slave
   // ===========================================================================
 
   // A presented request is held until taken, even after its entry is freed,
-  // so the marker still goes out and its stamp is then ignored.
+  // so the marker still goes out. Its stamp is ignored unless a new entry of
+  // the same number holding t2 was open when it was taken.
   seq_t present_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
