@@ -1833,6 +1833,93 @@
   endtask
 
   // ===========================================================================
+  // rollover_entry_open: a slave second boundary with an exchange entry open
+  // ===========================================================================
+
+  // Both nodes are set 120 us before a second boundary. Over 10 km an entry
+  // lives about 100 us and a SYNC leaves every 30.7 us, so the SYNC sent 31 to
+  // 61 us after the steps is stamped before the boundary on the slave and its
+  // entry completes after it.
+  task automatic test_rollover_entry_open();
+    localparam longint LeadNs = 120_000;
+    localparam longint StartSec = 100;
+    longint      sub;
+    longint      start;
+    int unsigned recs_at_boundary;
+    int unsigned after;
+    int unsigned spanning;
+    int unsigned c1[NumCounts];
+    int unsigned c2[NumCounts];
+    watchdog_cycles = 3_000_000;
+    check_truth = 1'b1;
+    bring_up(0, SysFiber10kmFs, SysFiber10kmFs);
+    wait_phase_valid(0, 400_000);
+    wait_truth(2, 400_000);
+
+    // Absolute steps, loaded on both nodes and then issued together
+    sub = longint'(LsbPerSec) - LeadNs * 65536;
+    u_m.u_apb.wr(RegStepSecLo, StartSec[31:0]);
+    u_m.u_apb.wr(RegStepSecHi, 32'd0);
+    u_m.u_apb.wr(RegStepSubLo, sub[31:0]);
+    u_m.u_apb.wr(RegStepSubHi, {17'h0, sub[46:32]});
+    u_s.u_apb.wr(RegStepSecLo, StartSec[31:0]);
+    u_s.u_apb.wr(RegStepSecHi, 32'd0);
+    u_s.u_apb.wr(RegStepSubLo, sub[31:0]);
+    u_s.u_apb.wr(RegStepSubHi, {17'h0, sub[46:32]});
+    fork
+      u_m.u_apb.wr(RegStepCmd, 32'h2);
+      u_s.u_apb.wr(RegStepCmd, 32'h2);
+    join
+
+    // Slave second boundary
+    start = u_s.cycles;
+    while (now_s.value.sec != 48'(StartSec + 1)) begin
+      @(posedge clk_s);
+      if (u_s.cycles - start > 200_000) begin
+        fail("the slave time never reached the second boundary");
+        return;
+      end
+    end
+    recs_at_boundary = recs_seen;
+    $display("slave second boundary at %0t fs, epoch %0d, %0d records so far", $time,
+             now_s.epoch, recs_seen);
+    read_counts(1'b1, 0, c1);
+
+    // Records published after the boundary, some stamped before it
+    wait_truth(6, 400_000);
+    read_counts(1'b1, 0, c2);
+    after = recs_seen - recs_at_boundary;
+    spanning = 0;
+    for (int i = recs.size() - int'(after); i < recs.size(); i++) begin
+      if (recs[i].t2.sec == 48'(StartSec)) begin
+        spanning++;
+        $display("seq %0d: t1 %0d s, t2 %0d s, t3 %0d s, t4 %0d s, delay %0d, offset %0d",
+                 recs[i].seq, recs[i].t1.sec, recs[i].t2.sec, recs[i].t3.sec, recs[i].t4.sec,
+                 recs[i].delay, recs[i].offset);
+      end
+      if (recs[i].coarse || recs[i].local_epoch != now_s.epoch) begin
+        fail($sformatf("record seq %0d after the boundary: coarse %0d, epoch %0d of %0d",
+                       recs[i].seq, recs[i].coarse, recs[i].local_epoch, now_s.epoch));
+      end
+      if (rec_count_of[int'(recs[i].seq)] != 1) begin
+        fail($sformatf("seq %0d published %0d times", recs[i].seq, rec_count_of[int'(recs[i].seq)]));
+      end
+    end
+    $display("%0d records after the boundary, %0d of them stamped before it", after, spanning);
+    if (spanning == 0) fail("no entry stamped before the boundary completed after it");
+
+    // Nothing freed, discarded or timed out across the boundary
+    xg_delta("slave", "freed", c1[CountFreed], c2[CountFreed], 0);
+    xg_delta("slave", "slot_reuse", c1[CountSlotReuse], c2[CountSlotReuse], 0);
+    xg_delta("slave", "rtt_bad", c1[CountRttBad], c2[CountRttBad], 0);
+    xg_delta("slave", "epoch_bad", c1[CountEpochBad], c2[CountEpochBad], 0);
+    xg_delta("slave", "timeout", c1[CountTimeout], c2[CountTimeout], 0);
+    xg_delta("slave", "unknown_seq", c1[CountUnknownSeq], c2[CountUnknownSeq], 0);
+    check_count_delta("exchange_ok", c1[CountExchangeOk], c2[CountExchangeOk], 6);
+    check_apb_record();
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -1860,6 +1947,7 @@
       "xchg_event_crossing_busy":       if (run) test_xchg_event_crossing_busy();
       "xchg_master_queue_full":         if (run) test_xchg_master_queue_full();
       "xchg_role_loss_mid_exchange":    if (run) test_xchg_role_loss_mid_exchange();
+      "rollover_entry_open":            if (run) test_rollover_entry_open();
       default:                          known = 1'b0;
     endcase
   endtask
