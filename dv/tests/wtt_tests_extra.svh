@@ -11,7 +11,9 @@
       "steady_state":       if (run) test_steady_state();
       "holdover_relink":    if (run) test_holdover_relink();
       "master_step_relock": if (run) test_master_step_relock();
-      "dac_saturation":     if (run) test_dac_saturation();
+      "lock_long_interval": if (run) test_lock_long_interval();
+      "dac_saturation":     if (run) test_dac_saturation(1'b0);
+      "dac_saturation_high": if (run) test_dac_saturation(1'b1);
       "coarse_holdover":    if (run) test_coarse_holdover();
       "freq_lock_kept":     if (run) test_freq_lock_kept();
       "marker_bit_error":   if (run) test_marker_bit_error();

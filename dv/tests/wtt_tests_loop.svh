@@ -235,7 +235,7 @@
   // Two nodes over a 10 km link with 5 ps jitter; the servo is enabled before
   // the link comes up, so lock times count from the slave port's link-up
   task automatic sys_loop_up(int unsigned port, real slave_ppm, bit servo,
-                             longint fiber_fs = SysFiber10kmFs);
+                             longint fiber_fs = SysFiber10kmFs, int unsigned sync_log2 = 14);
     longint fiber_ms;
     longint fiber_sm;
     xport = port;
@@ -252,7 +252,12 @@
     release_resets();
     configure_node(1'b0, port);
     configure_node(1'b1, port);
-    sys_servo_config(14);
+    if (sync_log2 != 14) begin
+      u_m.u_apb.wr(RegSyncCfg, sync_log2);
+      u_s.u_apb.wr(RegSyncCfg, sync_log2);
+    end
+    sys_servo_config(sync_log2);
+    sys_interval_cycles = longint'(1) << sync_log2;
     sys_clear_marks();
     if (servo) u_s.u_apb.tt_enable(32'h1);
     wait_link(port, 400_000);
@@ -280,7 +285,7 @@
   endtask
 
   // 0 FREQ_LOCK, 1 PHASE_LOCK, 2 HOLDOVER, 3 not HOLDOVER, 4 PHASE_LOCK low,
-  // 5 state equal to arg, 6 rail low, 7 no rail
+  // 5 state equal to arg, 6 rail low, 7 no rail, 8 rail high
   function automatic bit sys_cond(int unsigned kind, int unsigned arg);
     case (kind)
       0: return sys_st.freq_lock;
@@ -290,6 +295,7 @@
       4: return !sys_st.phase_lock;
       5: return int'(sys_st.state) == int'(arg);
       6: return sys_st.rail_low;
+      8: return sys_st.rail_high;
       default: return !sys_st.rail_low && !sys_st.rail_high;
     endcase
   endfunction
@@ -493,6 +499,111 @@
       if (sys_freq_lock_falls != 0) fail("FREQ_LOCK fell during the acquisition");
       sys_check_word_range("full ratio");
     end
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // lock_long_interval: lock at the longest sync interval (DR-3)
+  // ===========================================================================
+
+  // Frequency lock is checked at S = 24, where the master's first SYNC is
+  // 2^24 cycles away, so the frequency loop cannot lean on an exchange. Phase
+  // lock needs 16 records or more, over 2.7 x 10^8 cycles at S = 24 and hours
+  // of simulation, so it is checked at the interval of +LOCK_SYNC_LOG2
+  // (default 15), the longest that keeps the run within a few minutes.
+  task automatic test_lock_long_interval();
+    localparam int unsigned LongestLog2 = 24;
+    localparam int unsigned HeldRecords = 8;
+    localparam real PhaseUnlockPs = 250.0;
+    int unsigned s;
+    real         ppm;
+    bit          got;
+    real         fl_ms;
+    real         pl_int;
+    real         worst;
+    longint      start_fs;
+    int unsigned recs0;
+    int unsigned falls_f;
+    int unsigned falls_p;
+    int unsigned steps;
+    int unsigned entries;
+    logic [31:0] status;
+    if (!$value$plusargs("LOCK_SYNC_LOG2=%d", s)) s = 15;
+    if (!$value$plusargs("LOCK_PPM=%f", ppm)) ppm = 20.0;
+    if (s < 14 || s > LongestLog2) begin
+      fail($sformatf("LOCK_SYNC_LOG2 %0d is outside 14 to 24", s));
+      return;
+    end
+    watchdog_cycles = 4 * SysCyclesPerMs + (330 + 4 * HeldRecords) * (longint'(1) << s);
+    sys_csv_open();
+
+    // Frequency lock with no exchange in sight
+    sys_loop_up(0, ppm, 1'b1, SysFiber10kmFs, LongestLog2);
+    sys_wait(0, 3 * SysCyclesPerMs, got);
+    if (!got) begin
+      fail($sformatf("S = %0d: no FREQ_LOCK within 3 ms of link-up", LongestLog2));
+      return;
+    end
+    fl_ms = sys_ms(sys_freq_lock_first_fs - sys_link_fs[0]);
+    $display("S = %0d, start %.1f ppm: FREQ_LOCK %.3f ms after link-up (limit 2 ms), %0d SYNCs sent",
+             LongestLog2, ppm, fl_ms, lk_stat(0, 7));
+    if (fl_ms > 2.0) fail($sformatf("S = %0d: FREQ_LOCK %.3f ms after link-up", LongestLog2, fl_ms));
+    if (recs_seen != 0 || lk_stat(0, 7) != 0) begin
+      fail($sformatf("S = %0d: %0d SYNCs and %0d records before FREQ_LOCK", LongestLog2, lk_stat(
+           0, 7), recs_seen));
+    end
+
+    // FREQ_LOCK held in STEP while the first exchange is still due
+    falls_f = sys_freq_lock_falls;
+    repeat (int'(SysCyclesPerMs / 2)) @(posedge clk_s);
+    sys_status(status);
+    $display("S = %0d: STATUS %h half a millisecond after FREQ_LOCK", LongestLog2, status);
+    if (sys_freq_lock_falls != falls_f || !status[6]) fail("FREQ_LOCK not held before the first exchange");
+    if (status[14:12] != 3'(SERVO_STEP)) begin
+      fail($sformatf("servo state %0d waiting for the first exchange, expected STEP", status[14:12]));
+    end
+
+    // Phase lock at the longest interval that fits
+    start_fs = longint'($time);
+    recs0 = recs_seen;
+    sys_servo_config(s);
+    u_m.u_apb.wr(RegSyncCfg, s);
+    u_s.u_apb.wr(RegSyncCfg, s);
+    sys_interval_cycles = longint'(1) << s;
+    sys_wait(1, 330 * sys_interval_cycles, got);
+    if (!got) begin
+      fail($sformatf("S = %0d: no PHASE_LOCK within 330 sync intervals", s));
+      return;
+    end
+    pl_int = sys_intervals(sys_phase_lock_fs - start_fs);
+    $display("S = %0d: PHASE_LOCK %.1f sync intervals (%0d records, %0d steps) after the interval was set (limit 300)",
+             s, pl_int, recs_seen - recs0, sys_slave_steps);
+    if (pl_int > 300.0) fail($sformatf("S = %0d: PHASE_LOCK after %.1f intervals", s, pl_int));
+
+    // Lock held, records within the true-time tolerances
+    falls_f = sys_freq_lock_falls;
+    falls_p = sys_phase_lock_falls;
+    steps = sys_slave_steps;
+    entries = sys_holdover_entries;
+    worst = 0.0;
+    check_truth = 1'b1;
+    for (int unsigned i = 0; i < HeldRecords; i++) begin
+      wait_truth(1, 4 * sys_interval_cycles);
+      if (absr(sys_true_offset_ps()) > worst) worst = absr(sys_true_offset_ps());
+      if (errors != 0) break;
+    end
+    check_truth = 1'b0;
+    sys_status(status);
+    $display("S = %0d: %0d records after PHASE_LOCK, worst true offset %.1f ps, STATUS %h", s,
+             HeldRecords, worst, status);
+    if (sys_freq_lock_falls != falls_f || sys_phase_lock_falls != falls_p) fail("lock flags fell");
+    if (sys_slave_steps != steps) fail("the slave stepped while locked");
+    if (sys_holdover_entries != entries) fail("HOLDOVER entered while locked");
+    if (status[7:6] != 2'b11 || status[14:12] != 3'(SERVO_PHASE)) begin
+      fail($sformatf("STATUS %h after the locked records", status));
+    end
+    if (worst > PhaseUnlockPs) fail($sformatf("true offset %.1f ps while locked", worst));
+    sys_check_word_range("long interval");
     sys_csv_close();
   endtask
 
@@ -718,46 +829,62 @@
   // dac_saturation: pull range narrowed to the start error (DR-10)
   // ===========================================================================
 
-  task automatic test_dac_saturation();
+  // A start above the pull range drives the word to the lower rail, one below
+  // it (high set) to the upper rail
+  task automatic test_dac_saturation(bit high = 1'b0);
     bit          got;
     logic [31:0] status;
     logic [31:0] integ;
     logic [31:0] word;
+    real         sign;
+    string       rail;
+    logic [19:0] rail_word;
+    logic [ 1:0] rail_bits;
+    sign = high ? -1.0 : 1.0;
+    rail = high ? "upper" : "lower";
+    rail_word = high ? 20'hFFFFF : 20'h0;
+    rail_bits = high ? 2'b01 : 2'b10;
     watchdog_cycles = 40 * SysCyclesPerMs;
     u_s.u_vcxo.pull_limit_ppm = 20.0;
     sys_csv_open();
 
-    // Beyond the pull range: the word rides the lower rail, no lock
-    sys_loop_up(0, 22.0, 1'b1);
-    sys_wait(6, 4 * SysCyclesPerMs, got);
+    // Beyond the pull range: the word rides the rail, no lock
+    sys_loop_up(0, 22.0 * sign, 1'b1);
+    sys_wait(high ? 8 : 6, 4 * SysCyclesPerMs, got);
     if (!got) begin
-      fail("start beyond the pull range: word never reached the lower rail");
+      fail($sformatf("start beyond the pull range: word never reached the %s rail", rail));
       return;
     end
-    $display("lower rail reached %.3f ms after link-up", sys_ms(longint'($time) -
-                                                                sys_link_fs[0]));
+    $display("%s rail reached %.3f ms after link-up", rail, sys_ms(longint'($time) -
+                                                                  sys_link_fs[0]));
     repeat (int'(SysCyclesPerMs)) @(posedge clk_s);
     sys_status(status);
     u_s.u_apb.rd(RegIntegrator, integ);
     u_s.u_apb.rd(RegDacWord, word);
     $display("at the rail: STATUS %h, word %h, integrator %h", status, word, integ);
-    if (!status[10] || status[9]) fail($sformatf("rail status wrong at the lower rail: %h", status));
-    if (word[19:0] != 20'h0) fail($sformatf("word %h at the lower rail", word[19:0]));
-    if (integ[31:12] != 20'h0) fail($sformatf("integrator %h wound past the rail", integ));
+    if (status[10:9] != rail_bits) begin
+      fail($sformatf("rail status wrong at the %s rail: %h", rail, status));
+    end
+    if (word[19:0] != rail_word) fail($sformatf("word %h at the %s rail", word[19:0], rail));
+    if (integ[31:12] != rail_word) begin
+      fail($sformatf("integrator %h not held at the %s rail", integ, rail));
+    end
     if (sys_freq_lock_first_fs != 0) fail("FREQ_LOCK with the frequency error outside the range");
 
     // Error just inside: lock judged from the measured error, on the rail
-    u_s.u_vcxo.start_ppm = 20.4;
+    u_s.u_vcxo.start_ppm = 20.4 * sign;
     sys_wait(0, 3 * SysCyclesPerMs, got);
     if (!got) fail("residual 0.4 ppm on the rail: no FREQ_LOCK");
     else if (!sys_rail_at_freq_lock) $display("note: word left the rail before FREQ_LOCK");
     else $display("FREQ_LOCK with the word on the rail");
     u_s.u_apb.rd(RegIntegrator, integ);
-    if (integ[31:12] > 20'h1) fail($sformatf("integrator %h wound past the rail", integ));
+    if (high ? (integ[31:12] < 20'hFFFFE) : (integ[31:12] > 20'h1)) begin
+      fail($sformatf("integrator %h left the %s rail", integ, rail));
+    end
 
     // Back inside the pull range: word leaves the rail once the offset gathered
     // on the rail is worked off (2,000 LSB per interval at 1 ppm), lock returns
-    u_s.u_vcxo.start_ppm = 19.0;
+    u_s.u_vcxo.start_ppm = 19.0 * sign;
     sys_wait(7, 300 * SysIntervalCycles, got);
     if (!got) fail("error back inside the range: word stays on the rail");
     else $display("rail left after %.1f sync intervals, word %h, offset %.1f ps", sys_intervals(
