@@ -545,9 +545,11 @@
       return;
     end
     fl_ms = sys_ms(sys_freq_lock_first_fs - sys_link_fs[0]);
-    $display("S = %0d, start %.1f ppm: FREQ_LOCK %.3f ms after link-up (limit 2 ms), %0d SYNCs sent",
-             LongestLog2, ppm, fl_ms, lk_stat(0, 7));
-    if (fl_ms > 2.0) fail($sformatf("S = %0d: FREQ_LOCK %.3f ms after link-up", LongestLog2, fl_ms));
+    $display("S = %0d, start %.1f ppm: FREQ_LOCK %.3f ms after link-up (limit 2 ms), %s %0d",
+             LongestLog2, ppm, fl_ms, "SYNCs sent", lk_stat(0, 7));
+    if (fl_ms > 2.0) begin
+      fail($sformatf("S = %0d: FREQ_LOCK %.3f ms after link-up", LongestLog2, fl_ms));
+    end
     if (recs_seen != 0 || lk_stat(0, 7) != 0) begin
       fail($sformatf("S = %0d: %0d SYNCs and %0d records before FREQ_LOCK", LongestLog2, lk_stat(
            0, 7), recs_seen));
@@ -558,9 +560,11 @@
     repeat (int'(SysCyclesPerMs / 2)) @(posedge clk_s);
     sys_status(status);
     $display("S = %0d: STATUS %h half a millisecond after FREQ_LOCK", LongestLog2, status);
-    if (sys_freq_lock_falls != falls_f || !status[6]) fail("FREQ_LOCK not held before the first exchange");
+    if (sys_freq_lock_falls != falls_f || !status[6]) begin
+      fail("FREQ_LOCK not held before the first exchange");
+    end
     if (status[14:12] != 3'(SERVO_STEP)) begin
-      fail($sformatf("servo state %0d waiting for the first exchange, expected STEP", status[14:12]));
+      fail($sformatf("servo state %0d before the first exchange, expected STEP", status[14:12]));
     end
 
     // Phase lock at the longest interval that fits
@@ -576,8 +580,8 @@
       return;
     end
     pl_int = sys_intervals(sys_phase_lock_fs - start_fs);
-    $display("S = %0d: PHASE_LOCK %.1f sync intervals (%0d records, %0d steps) after the interval was set (limit 300)",
-             s, pl_int, recs_seen - recs0, sys_slave_steps);
+    $display("S = %0d: PHASE_LOCK %.1f sync intervals (%0d records, %0d steps) %s", s, pl_int,
+             recs_seen - recs0, sys_slave_steps, "after the interval was set (limit 300)");
     if (pl_int > 300.0) fail($sformatf("S = %0d: PHASE_LOCK after %.1f intervals", s, pl_int));
 
     // Lock held, records within the true-time tolerances

@@ -1902,7 +1902,8 @@
                        recs[i].seq, recs[i].coarse, recs[i].local_epoch, now_s.epoch));
       end
       if (rec_count_of[int'(recs[i].seq)] != 1) begin
-        fail($sformatf("seq %0d published %0d times", recs[i].seq, rec_count_of[int'(recs[i].seq)]));
+        fail($sformatf("seq %0d published %0d times", recs[i].seq,
+                       rec_count_of[int'(recs[i].seq)]));
       end
     end
     $display("%0d records after the boundary, %0d of them stamped before it", after, spanning);
