@@ -1836,12 +1836,14 @@
   // rollover_entry_open: a slave second boundary with an exchange entry open
   // ===========================================================================
 
-  // Both nodes are set 120 us before a second boundary. Over 10 km an entry
-  // lives about 100 us and a SYNC leaves every 30.7 us, so the SYNC sent 31 to
-  // 61 us after the steps is stamped before the boundary on the slave and its
-  // entry completes after it.
+  // Both nodes are set 170 us before a second boundary. Over 10 km an entry
+  // lives about 100 us from its SYNC's arrival, 49 us after the SYNC left, and
+  // a SYNC leaves every 30.7 us. Entries of SYNCs sent before the steps, which
+  // fail on their epochs, end within 150 us of the steps, and the SYNCs sent 31
+  // to 121 us after the steps are stamped before the boundary on the slave and
+  // complete after it.
   task automatic test_rollover_entry_open();
-    localparam longint LeadNs = 120_000;
+    localparam longint LeadNs = 170_000;
     localparam longint StartSec = 100;
     longint      sub;
     longint      start;
