@@ -50,11 +50,11 @@ no test yet.
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-3         | The frequency loop could start only after  | High     | The frequency loop starts at the slave | lock_10km: lock time from        |
 |              | a complete exchange, which costs up to one |          | port's link-up from the DDMTD alone.   | link-up from +20 ppm and from    |
-|              | sync interval plus the round trip (about   |          | The time step is taken at the first    | -20 ppm. The longest sync        |
-|              | 345 us at the default interval and over 2  |          | valid exchange after FREQ_LOCK.        | interval is not covered.         |
-|              | ms at S = 20). The 2 ms frequency-lock     |          |                                        |                                  |
-|              | target could not be met, and the first     |          |                                        |                                  |
-|              | step was taken while the frequency was     |          |                                        |                                  |
+|              | sync interval plus the round trip (about   |          | The time step is taken at the first    | -20 ppm. lock_long_interval:     |
+|              | 345 us at the default interval and over 2  |          | valid exchange after FREQ_LOCK.        | FREQ_LOCK at S = 24 before any   |
+|              | ms at S = 20). The 2 ms frequency-lock     |          |                                        | SYNC, then phase lock at S = 15. |
+|              | target could not be met, and the first     |          |                                        | Phase lock at S = 24 needs hours |
+|              | step was taken while the frequency was     |          |                                        | of simulation and is not run.    |
 |              | still 20 ppm off.                          |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-4         | Timestamps carried no epoch of their own.  | High     | An 8-bit epoch is latched with every   | master_step_frame,               |
@@ -106,11 +106,11 @@ no test yet.
 |              | clock edges per period each, which is tens |          | features, with an interval chosen from |                                  |
 |              | of minutes under Verilator with timing.    |          | the measured simulation speed.         |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
-| DR-10        | With the oscillator's pull range equal to  | Medium   | Lock is judged from the measured error | dac_saturation, and unit-servo   |
-|              | the start error the DAC word sits on a     |          | alone, integration stops only against  | with rails at a +/-70 ppm start. |
-|              | rail, and a rule that declares no lock     |          | the rail, and each rail has its own    |                                  |
-|              | while saturated never gives FREQ_LOCK.     |          | status bit. The reference VCXO model's |                                  |
-|              |                                            |          | pull range is wider than the start     |                                  |
+| DR-10        | With the oscillator's pull range equal to  | Medium   | Lock is judged from the measured error | dac_saturation (lower rail),     |
+|              | the start error the DAC word sits on a     |          | alone, integration stops only against  | dac_saturation_high (upper rail, |
+|              | rail, and a rule that declares no lock     |          | the rail, and each rail has its own    | a known issue for its relock     |
+|              | while saturated never gives FREQ_LOCK.     |          | status bit. The reference VCXO model's | window), and unit-servo with     |
+|              |                                            |          | pull range is wider than the start     | rails at a +/-70 ppm start.      |
 |              |                                            |          | error, and the saturation case narrows |                                  |
 |              |                                            |          | it.                                    |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+

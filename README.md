@@ -231,6 +231,7 @@ measured while other builds were loading the machine.
 | Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.171 / 0.212 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
 | Frequency lock at the full ratio, +20 / -20 ppm | 2 ms | 0.703 / 0.509 ms | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=1` |
 | Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 62.3 / 32.0 sync intervals (57 / 30 records) | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
+| Frequency lock at the longest interval from +20 ppm, then phase lock after the interval is set to 2^15 | 2 ms, 300 exchanges | 0.186 ms with no SYNC sent, then 58.3 sync intervals (56 records), held over 8 more | 2^10 | 2^24, 2^15 | `lock_long_interval` seed 74 (`+LOCK_SYNC_LOG2=15`) on the `make coverage-build` bench, 411 s wall |
 | Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst) | within 50 ps, at most 15 ps | 0.10 ps, 5.38 ps, 17.51 ps (5,339 s wall on a loaded machine) | 2^10 | 2^14 | `make test TEST=steady_state SEED=44` |
 | Steady-state offset at the full ratio and the default interval | within 50 ps, at most 15 ps | not measured | 2^14 | 2^17 | `make steady-full` |
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
@@ -318,8 +319,13 @@ crossing hazard on a clk reset.
   in Verilator were stopped by the machine's memory limit (24 GB shared with
   other builds). `make gl-xcheck` passed on the netlist of an earlier commit,
   before the APB start delay after `presetn` and the master's stop fix.
-- `make steady-full` (full ratio, default interval) has not been run, and
-  lock at the longest sync interval (design review DR-3) has no test.
+- `make steady-full` (full ratio, default interval) has not been run.
+- Lock at the longest sync interval (design review DR-3) is tested only in
+  part. `lock_long_interval` checks frequency lock at S = 24, where no SYNC
+  can be sent before it, and the wait in STEP that follows. Phase lock is
+  checked at S = 15 instead, because it needs at least 16 records, which at
+  S = 24 is over 2.7 x 10^8 cycles, or about 6 to 25 hours at the bench
+  speeds that `make speed` measured. Phase lock at S = 24 has not been run.
 - `make options` has run on the default, no_port1 and short_ratio builds
   (all pass, on an earlier commit with `-O0` builds). The no_pps, no_events and minimal builds are covered by lint
   and elaboration only.
@@ -347,10 +353,28 @@ crossing hazard on a clk reset.
 - After two realignments of the link, port 0 counted three link-down events
   in `link_idle_roles`. The cause has not been traced, and the test checks
   that the count rises.
-- Two cover points of the test plan were never hit by the suite:
-  `c_rollover_entry_open` (a seconds rollover while an exchange entry is
-  open) and `c_dac_rail_high` (the DAC word at its upper rail). The tests
-  `rollover_exchange` and `dac_saturation` pass without reaching them.
+- The cover points `c_rollover_entry_open` (a seconds rollover while an
+  exchange entry is open) and `c_dac_rail_high` (the DAC word at its upper
+  rail) are reached only by `rollover_entry_open` and `dac_saturation_high`,
+  which were run alone on the `make coverage-build` bench (hit counts 1 and
+  4,537,795 cycles). Neither has been through `make test` or `make coverage`.
+- `dac_saturation_high` fails and is listed in `dv/known_issues.list`. The
+  word rides the upper rail with the rail status and the integrator as
+  specified, and FREQ_LOCK comes on the rail, but a frequency-loop update in
+  STEP moved the word briefly off the rail before the error was brought
+  back inside the range. The test took that as the rail being left and
+  started its 330-interval relock window 0.5 intervals after FREQ_LOCK.
+  The word left the rail for good 7.5 ms later, and the loop was still
+  settling when the window ended. The test should wait for PHASE and the
+  rail before it waits for the rail to be left. `dac_saturation` has the
+  same weakness and passes only because its seed gives no such update.
+- The first run of `rollover_entry_open` reached its cover point and checked
+  three exchanges stamped before the slave's second boundary and published
+  after it (exact against the reference model, offsets within 0.03 ps of
+  true time), but failed on its own count check. An entry of a SYNC sent
+  before the steps failed on its epochs after the boundary, because such an
+  entry ends up to 147 us after the steps. The boundary was moved from 120 us
+  to 170 us after the steps, and that version has not been run.
 - Several tests read bench-visible state inside the core (the time base
   value, exchange records, servo status and the active calibration) besides
   the ports and registers.
