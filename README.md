@@ -366,8 +366,9 @@ crossing hazard on a clk reset.
   started its 330-interval relock window 0.5 intervals after FREQ_LOCK.
   The word left the rail for good 7.5 ms later, and the loop was still
   settling when the window ended. The test should wait for PHASE and the
-  rail before it waits for the rail to be left. `dac_saturation` has the
-  same weakness and passes only because its seed gives no such update.
+  rail before it waits for the rail to be left. `dac_saturation` waits the
+  same way, so a seed with such an update at the lower rail would fail it
+  too.
 - The first run of `rollover_entry_open` reached its cover point and checked
   three exchanges stamped before the slave's second boundary and published
   after it (exact against the reference model, offsets within 0.03 ps of
