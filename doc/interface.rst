@@ -659,22 +659,23 @@ limit. ``user_rx_link_up`` also falls two rx_clk edges after the edge that
 first samples ``pcs_rx_aligned`` low.
 
 The link state reaches clk through a two-stage synchronizer, and each fall
-counts link_down once. The counts of the receive side (code_error, msg_bad,
-event_drop) are gathered in the rx domain and paid out on clk 10 to 20
-cycles later, at most one per cycle per count. They are exact, but their
-order across counts is not kept. Counts that occur while ``rst_n`` holds
-the clk domain in reset wait on the rx side (up to 63 of each) and are paid
-out after the reset.
+counts link_down once. The link is down from reset, so no link_down is
+counted before the link has first come up. The counts of the receive side
+(code_error, msg_bad, event_drop) are gathered in the rx domain and paid
+out on clk 10 to 20 cycles later, at most one per cycle per count. They are
+exact, but their order across counts is not kept. Counts that occur while
+``rst_n`` holds the clk domain in reset wait on the rx side (up to 63 of
+each) and are paid out after the reset.
 
 8.6 Receive Reset
 -----------------
 
 A reset of ``rx_rst_n[p]`` alone takes the link of port p down (counted
-once as link_down), zeroes the user outputs, returns the event toggle to 0
-(the merger tracks it without an event), drops a message in assembly or
-waiting to cross without counting it, loses receive-side counts not yet
-paid out, and resends the configuration. Markers are accepted again once
-the link is up.
+once as link_down if it was up), zeroes the user outputs, returns the event
+toggle to 0 (the merger tracks it without an event), drops a message in
+assembly or waiting to cross without counting it, loses receive-side counts
+not yet paid out, and resends the configuration. Markers are accepted again
+once the link is up.
 
 9 DDMTD Phase Detector
 ======================
