@@ -122,8 +122,12 @@
       fail($sformatf("IRQ_STATUS event bits %h with every event FIFO empty", value[IrqEvent+:4]));
     end
 
-    // link_down on both ports of the slave, two more on port 0 and one on port 1
-    for (int p = 0; p < NumPorts; p++) u_s.u_apb.read_count(p, CountLinkDown, start[p]);
+    // link_down on both ports of the slave, none before the realignments, then
+    // two on port 0 and one on port 1
+    for (int p = 0; p < NumPorts; p++) begin
+      u_s.u_apb.read_count(p, CountLinkDown, start[p]);
+      if (start[p] != 0) fail($sformatf("port %0d link_down %0d before any fall", p, start[p]));
+    end
     for (int i = 0; i < 3; i++) begin
       lk_realign((i == 2) ? 2 : 0, 16);
       wait_link((i == 2) ? 1 : 0, 100_000);
@@ -134,9 +138,8 @@
       u_s.u_apb.read_count(p, CountLinkDown, again);
       if (again != down[p]) fail($sformatf("port %0d link_down read %0d then %0d", p, down[p],
                                            again));
-      if (down[p] - start[p] != ((p == 0) ? 2 : 1)) begin
-        fail($sformatf("port %0d link_down rose by %0d over %0d falls", p, down[p] - start[p],
-                       (p == 0) ? 2 : 1));
+      if (down[p] != ((p == 0) ? 2 : 1)) begin
+        fail($sformatf("port %0d link_down %0d after %0d falls", p, down[p], (p == 0) ? 2 : 1));
       end
     end
 

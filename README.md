@@ -344,18 +344,19 @@ crossing hazard on a clk reset.
 - With the phase-loop gains for 2^14, a first PHASE entry on an offset of a
   few ns can move the frequency past the unlock threshold, so the servo
   falls back to FREQ once before it locks.
-- In `regs_read_clear` (seed 72), not `link_idle_roles`, port 0 of the
-  slave once counted three link-down events for two realignments, and the
-  check was then changed to the rise over the realignments, which it checks
-  exactly (two on port 0, one on port 1). By reading the bench and the RTL,
-  the extra count comes from the start of the run, not from the framer.
-  Every flop starts from a random value, and the bench releases `rx_rst_n`
-  before port 0's recovered clock has run behind its 2 us fiber. A flop
-  behind a reset synchronizer whose output starts at 0 sees no reset edge
-  in simulation until its clock runs, so the framer's link-up flop can hold
-  a random 1 that the clk side synchronizes and counts as a fall once the
-  reset acts. Silicon resets on the level and keeps the count at zero until
-  the link has first come up. This has not been confirmed in a run.
+- `regs_read_clear` (seed 72) counts one link-down event on port 0 of the
+  slave before its first realignment, so port 0 ends at three for two
+  realignments. The count comes from the start of the run, not from the
+  framer. Every flop starts from a random value, and the bench releases
+  `rx_rst_n` before port 0's recovered clock has run behind its 2 us fiber.
+  A flop behind a reset synchronizer whose output starts at 0 sees no reset
+  edge in simulation until its clock runs, so the framer's link-up flop
+  holds a random 1 that the clk side synchronizes and counts as a fall once
+  the reset acts. Silicon resets on the level. The test checks the exact
+  counts of the Interface Specification (none before the realignments, then
+  two on port 0 and one on port 1), fails for this reason and is listed in
+  `dv/known_issues.list`. The bench has not been changed to hold each
+  receive reset until its clock runs.
 - Two cover points of the test plan were never hit by the suite:
   `c_rollover_entry_open` (a seconds rollover while an exchange entry is
   open) and `c_dac_rail_high` (the DAC word at its upper rail). The tests
