@@ -383,9 +383,6 @@ crossing hazard on a clk reset.
 - With the phase-loop gains for 2^14, a first PHASE entry on an offset of a
   few ns can move the frequency past the unlock threshold, so the servo
   falls back to FREQ once before it locks.
-- After two realignments of the link, port 0 counted three link-down events
-  in `link_idle_roles`. The cause has not been traced, and the test checks
-  that the count rises.
 - The cover points `c_rollover_entry_open` (a seconds rollover while an
   exchange entry is open) and `c_dac_rail_high` (the DAC word at its upper
   rail) are reached only by `rollover_entry_open` and `dac_saturation_high`,
@@ -409,6 +406,23 @@ crossing hazard on a clk reset.
   before the steps failed on its epochs after the boundary, because such an
   entry ends up to 147 us after the steps. The boundary was moved from 120 us
   to 170 us after the steps, and that version has not been run.
+- `regs_read_clear` (seed 72) counts one link-down event on port 0 of the
+  slave before its first realignment, so port 0 ends at three for two
+  realignments. The count comes from the start of the run, not from the
+  framer. Every flop starts from a random value, and the bench releases
+  `rx_rst_n` before port 0's recovered clock has run behind its 2 us fiber.
+  A flop behind a reset synchronizer whose output starts at 0 sees no reset
+  edge in simulation until its clock runs, so the framer's link-up flop
+  holds a random 1 that the clk side synchronizes and counts as a fall once
+  the reset acts. Silicon resets on the level. The test checks the exact
+  counts of the Interface Specification (none before the realignments, then
+  two on port 0 and one on port 1), fails for this reason and is listed in
+  `dv/known_issues.list`. The bench has not been changed to hold each
+  receive reset until its clock runs.
+- Two cover points of the test plan were never hit by the suite:
+  `c_rollover_entry_open` (a seconds rollover while an exchange entry is
+  open) and `c_dac_rail_high` (the DAC word at its upper rail). The tests
+  `rollover_exchange` and `dac_saturation` pass without reaching them.
 - Several tests read bench-visible state inside the core (the time base
   value, exchange records, servo status and the active calibration) besides
   the ports and registers.
