@@ -19,12 +19,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top wtt_handshake_formal -G Width=8 wtt_sync_bit.sv wtt_sync_reset.sv wtt_handshake.sv wtt_handshake_props.sv wtt_handshake_formal.sv
+read_slang -D FORMAL --top wtt_handshake -G Width=8 wtt_sync_bit.sv wtt_handshake.sv wtt_handshake_props.sv
+read_verilog -formal -sv wtt_handshake_formal.sv
 prep -top wtt_handshake_formal
 
 [files]
 ../rtl/lib/wtt_sync_bit.sv
-../rtl/lib/wtt_sync_reset.sv
 ../rtl/lib/wtt_handshake.sv
 wtt_handshake_props.sv
 wtt_handshake_formal.sv

@@ -7,19 +7,25 @@ module wtt_handshake_checker #(
 ) (
     input logic             src_clk,
     input logic             src_rst_n,
-    input logic             src_link_rst_n,
+    input logic [      1:0] src_state_q,
+    input logic             src_hold_q,
+    input logic             src_req_q,
     input logic             src_valid,
     input logic             src_ready,
     input logic             src_accept,
     input logic             src_complete,
     input logic             src_lost,
-    input logic             src_pending_q,
-    input logic             src_req_q,
+    input logic             src_frozen,
+    input logic             src_peer_up,
     input logic [Width-1:0] src_data_q,
     input logic             src_drop,
     input logic             dst_clk,
     input logic             dst_rst_n,
-    input logic             dst_link_rst_n,
+    input logic [      1:0] dst_state_q,
+    input logic             dst_down_q,
+    input logic             dst_acked_q,
+    input logic             dst_ack_q,
+    input logic             dst_req_sync,
     input logic             dst_take,
     input logic             dst_valid,
     input logic [Width-1:0] dst_data
@@ -30,60 +36,60 @@ module wtt_handshake_checker #(
   // use of the reset net, although no flop is involved.
   // verilator lint_off SYNCASYNCNET
 
-  // ===========================================================================
-  // Item counts per side
-  // ===========================================================================
-
-  logic [31:0] chk_accepted_q;
-  logic [31:0] chk_delivered_q;
-
-  always_ff @(posedge src_clk or negedge src_link_rst_n) begin
-    if (!src_link_rst_n) begin
-      chk_accepted_q <= '0;
-    end else if (src_accept) begin
-      chk_accepted_q <= chk_accepted_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge dst_clk or negedge dst_link_rst_n) begin
-    if (!dst_link_rst_n) begin
-      chk_delivered_q <= '0;
-    end else if (dst_take) begin
-      chk_delivered_q <= chk_delivered_q + 1'b1;
-    end
-  end
+  localparam logic [1:0] SrcHold = 2'd0;
+  localparam logic [1:0] SrcWait = 2'd1;
+  localparam logic [1:0] SrcUp = 2'd2;
+  localparam logic [1:0] DstRestart = 2'd0;
+  localparam logic [1:0] DstFrozen = 2'd1;
+  localparam logic [1:0] DstLeave = 2'd2;
+  localparam logic [1:0] DstUp = 2'd3;
 
   // ===========================================================================
   // Source side
   // ===========================================================================
 
-  // data held while the item is in flight
-  a_src_data_stable :
+  a_src_state_legal :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_state_q != 2'd3);
+
+  a_src_hold_level :
   assert property (@(posedge src_clk) disable iff (!src_rst_n)
-    src_pending_q && !src_complete && !src_lost |=> $stable(
+    src_hold_q == (src_state_q == SrcHold));
+
+  // data held while the request is up
+  a_src_data_stable :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_req_q |=> !src_req_q || $stable(
       src_data_q
   ));
 
   a_src_not_ready_pending :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_pending_q |-> !src_ready);
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_req_q |-> !src_ready);
 
-  a_src_not_ready_link_reset :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n) !src_link_rst_n |-> !src_ready);
+  a_src_not_ready_hold :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+    src_state_q == SrcHold || !src_peer_up |-> !src_ready);
 
-  // Checks of link-domain state also stop on each side's own input reset,
-  // because a link reset that starts low from power-up applies only at an edge.
   a_src_request_on_accept :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_link_rst_n)
-    src_req_q != $past(
-      src_req_q
-  ) |-> $past(
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) !src_req_q ##1 src_req_q |-> $past(
       src_accept
+  ));
+
+  // an item is only offered from the up state
+  a_src_request_up :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) src_req_q |-> src_state_q == SrcUp);
+
+  a_src_release_frozen :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+    src_state_q == SrcHold ##1 src_state_q == SrcWait |-> $past(
+      src_frozen
   ));
 
   a_src_drop_only_pending :
   assert property (@(posedge src_clk) disable iff (!src_rst_n) src_drop |-> $past(
-      src_pending_q
-  ) && !src_pending_q);
+      src_req_q
+  ) && !src_req_q);
+
+  a_src_lost_or_complete :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) !(src_lost && src_complete));
 
   a_src_accept_needs_valid :
   assert property (@(posedge src_clk) disable iff (!src_rst_n) src_accept |-> src_valid);
@@ -92,42 +98,56 @@ module wtt_handshake_checker #(
   // Destination side
   // ===========================================================================
 
-  a_dst_valid_pulse :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_link_rst_n)
-    dst_valid |=> !dst_valid);
+  a_dst_levels :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+    dst_down_q == (dst_state_q == DstRestart || dst_state_q == DstFrozen) &&
+    dst_acked_q == (dst_state_q == DstFrozen || dst_state_q == DstLeave));
 
-  // no delivery without a pending request, and never of a changing word
-  a_dst_take_has_request :
-  assert property (@(posedge dst_clk)
-    disable iff (!src_rst_n || !src_link_rst_n || !dst_rst_n || !dst_link_rst_n)
-    dst_take |-> src_pending_q);
+  a_dst_take_only_up :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+    dst_take |-> dst_state_q == DstUp && dst_req_sync);
+
+  a_dst_ack_only_up :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_state_q != DstUp |=> !dst_ack_q);
+
+  a_dst_valid_pulse :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid |=> !dst_valid);
 
   a_dst_data_whole :
-  assert property (@(posedge dst_clk)
-    disable iff (!src_rst_n || !src_link_rst_n || !dst_rst_n || !dst_link_rst_n)
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
     dst_take |=> dst_valid && dst_data == $past(
       src_data_q
   ));
 
   a_dst_valid_after_take :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_link_rst_n)
-    dst_valid |-> $past(
-      dst_take
-  ));
-
-  a_dst_never_twice :
-  assert property (@(posedge dst_clk)
-    disable iff (!src_rst_n || !src_link_rst_n || !dst_rst_n || !dst_link_rst_n)
-    dst_take |-> chk_delivered_q < chk_accepted_q);
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid |-> $past(dst_take));
 
   a_dst_data_held :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n || !dst_link_rst_n)
-    !dst_valid |-> $stable(
-      dst_data
-  ));
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !dst_valid |-> $stable(dst_data));
 
   a_dst_idle_in_reset :
   assert property (@(posedge dst_clk) !dst_rst_n |=> !dst_valid);
+
+  // ===========================================================================
+  // Restart sequence
+  // ===========================================================================
+
+  // Every change of the two levels flips exactly one of them, so the source
+  // never samples a mix of old and new.
+  a_dst_level_gray :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) $countones(
+      {dst_down_q, dst_acked_q} ^ $past({dst_down_q, dst_acked_q})
+  ) <= 1);
+
+  a_dst_frozen_on_hold :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+    dst_state_q == DstRestart ##1 dst_state_q != DstRestart |-> dst_state_q == DstFrozen);
+
+  a_dst_up_after_leave :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n)
+    dst_state_q != DstUp ##1 dst_state_q == DstUp |-> $past(
+      dst_state_q == DstLeave
+  ));
 
   // verilator lint_on SYNCASYNCNET
 
@@ -136,22 +156,28 @@ endmodule
 bind wtt_handshake wtt_handshake_checker #(
     .Width(Width)
 ) u_handshake_checker (
-    .src_clk       (src_clk),
-    .src_rst_n     (src_rst_n),
-    .src_link_rst_n(src_link_rst_n),
-    .src_valid     (src_valid),
-    .src_ready     (src_ready),
-    .src_accept    (src_accept),
-    .src_complete  (src_complete),
-    .src_lost      (src_lost),
-    .src_pending_q (src_pending_q),
-    .src_req_q     (src_req_q),
-    .src_data_q    (src_data_q),
-    .src_drop      (src_drop),
-    .dst_clk       (dst_clk),
-    .dst_rst_n     (dst_rst_n),
-    .dst_link_rst_n(dst_link_rst_n),
-    .dst_take      (dst_take),
-    .dst_valid     (dst_valid),
-    .dst_data      (dst_data)
+    .src_clk     (src_clk),
+    .src_rst_n   (src_rst_n),
+    .src_state_q (src_state_q),
+    .src_hold_q  (src_hold_q),
+    .src_req_q   (src_req_q),
+    .src_valid   (src_valid),
+    .src_ready   (src_ready),
+    .src_accept  (src_accept),
+    .src_complete(src_complete),
+    .src_lost    (src_lost),
+    .src_frozen  (src_frozen),
+    .src_peer_up (src_peer_up),
+    .src_data_q  (src_data_q),
+    .src_drop    (src_drop),
+    .dst_clk     (dst_clk),
+    .dst_rst_n   (dst_rst_n),
+    .dst_state_q (dst_state_q),
+    .dst_down_q  (dst_down_q),
+    .dst_acked_q (dst_acked_q),
+    .dst_ack_q   (dst_ack_q),
+    .dst_req_sync(dst_req_sync),
+    .dst_take    (dst_take),
+    .dst_valid   (dst_valid),
+    .dst_data    (dst_data)
 );
