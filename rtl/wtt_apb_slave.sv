@@ -190,10 +190,14 @@ module wtt_apb_slave
             state_q <= APB_WAIT;
           end
         end
+        // A response that crossed just before the clk reset was seen still
+        // loses to it, so the error window does not depend on crossing delays.
         APB_WAIT: begin
-          if (rsp_match) begin
+          if (clk_down_pclk) begin
+            state_q <= APB_ERROR;
+          end else if (rsp_match) begin
             state_q <= APB_DONE;
-          end else if (clk_down_pclk || req_src_drop) begin
+          end else if (req_src_drop) begin
             state_q <= APB_ERROR;
           end
         end
@@ -224,7 +228,7 @@ module wtt_apb_slave
     if (!presetn) begin
       rdata_q <= '0;
       err_q   <= 1'b0;
-    end else if (state_q == APB_WAIT && rsp_match) begin
+    end else if (state_q == APB_WAIT && rsp_match && !clk_down_pclk) begin
       rdata_q <= (write_q || rsp_dst_data.err) ? '0 : rsp_dst_data.rdata;
       err_q   <= rsp_dst_data.err;
     end else if (complete) begin
@@ -248,8 +252,9 @@ module wtt_apb_slave
   // ===========================================================================
 
   // The response is offered in the cycle it is ready. The response crossing
-  // is always idle by then, because the next request can only follow the
-  // delivery of the previous response.
+  // has always returned to idle by then, because the next request can only
+  // follow the delivery of the previous response, and the crossing's own
+  // return takes fewer pclk edges than the next access needs to reach clk.
   logic tag_clk_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -76,8 +76,10 @@ module wtt_apb_slave_checker (
   // ===========================================================================
 
   // the response is offered for one cycle only, so the crossing must be idle
+  // verilator lint_off SYNCASYNCNET
   a_response_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !presetn) rsp_src_valid |-> rsp_src_ready);
+  // verilator lint_on SYNCASYNCNET
 
   logic unused_ready;
   assign unused_ready = req_src_ready;
