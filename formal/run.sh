@@ -13,6 +13,7 @@ cd "$(dirname "$0")"
 # name, file, task, size
 proofs=(
   "handshake  wtt_handshake.sby  prove Width 8, two free clocks"
+  "handshake  wtt_handshake.sby  bounds Width 8, two free clocks"
   "handshake  wtt_handshake.sby  cover Width 8, two free clocks"
   "regs_fifo  wtt_regs_fifo.sby  prove Depth 8"
   "regs_fifo  wtt_regs_fifo.sby  cover Depth 8"

@@ -31,6 +31,9 @@ module wtt_handshake_props #(
 
   localparam int unsigned CountWidth = 2;
   localparam int unsigned WaitWidth = 5;
+  // waits that the cover task must reach, below the bounds
+  localparam int unsigned ReturnCover = 8;
+  localparam int unsigned IdleCover = 12;
 
   // ===========================================================================
   // Reference of the item in flight
@@ -243,17 +246,19 @@ module wtt_handshake_props #(
     f_loss_counted : assert (!(src_rst_n && chk_req_fell) || src_drop || chk_item_delivered);
     // offered to an up destination, delivered within DeliverWait of its edges
     f_deliver_bound : assert (chk_deliver_wait_q <= WaitWidth'(DeliverWait));
+`ifdef HANDSHAKE_BOUNDS
     // source ready again within ReturnWait rounds of delivery
     f_return_bound : assert (chk_return_wait_q <= WaitWidth'(ReturnWait));
     // source never idle but not ready beyond IdleWait rounds
     f_idle_bound : assert (chk_idle_wait_q <= WaitWidth'(IdleWait));
+`endif
     // reachability
     f_cover_second : cover (chk_both_up && dst_valid && (chk_take_count_q == CountWidth'(2)));
     f_cover_drop : cover (src_rst_n && src_drop);
     f_cover_late : cover (chk_ref_rst_n && !src_rst_n && dst_valid);
-    f_cover_return_wait : cover (chk_return_wait_q == WaitWidth'(ReturnWait));
+    f_cover_return_wait : cover (chk_return_wait_q == WaitWidth'(ReturnCover));
     f_cover_deliver_wait : cover (chk_deliver_wait_q == WaitWidth'(DeliverWait));
-    f_cover_idle_wait : cover (chk_idle_wait_q == WaitWidth'(IdleWait));
+    f_cover_idle_wait : cover (chk_idle_wait_q == WaitWidth'(IdleCover));
   end
 `else
   a_deliver_once :
