@@ -169,9 +169,17 @@ at once, without a clock edge.
 
 Every crossing between domains goes through one of three library wrappers:
 a bit synchronizer, a reset synchronizer, or a request/acknowledge
-handshake that holds its data stable. A handshake resynchronizes when
-either side is reset. The side that stays out of reset sees the crossing go
-idle, and an item in flight is dropped, never delivered twice or in part.
+handshake that holds its data stable. Each side of a handshake is reset by
+its own domain's reset only. The other side learns of that reset through
+synchronizers, and the two sides then restart the crossing together, so no
+flop of the other side samples a level that the reset changes at once.
+The side that stays out of reset sees the crossing go idle. An item in
+flight is either dropped or delivered once and whole, never twice or in
+part. Because the destination learns of a source reset a few of its own
+cycles late, it still takes an item whose request it had sampled before the
+reset. The source reports an item as dropped when the destination's reset
+reaches it before the acknowledge, even if the destination took the item
+just before its reset.
 
 4.2 Reset of One Domain
 -----------------------
@@ -189,8 +197,9 @@ it is in reset.
 |             | and FIFOs empty                      | idle                                                 |
 +-------------+--------------------------------------+------------------------------------------------------+
 | rx_rst_n[p] | Receive framer of port p reset, link | Link down counted once, user rx outputs zero, event  |
-|             | down                                 | or message in flight dropped uncounted, port p's     |
-|             |                                      | exchanges freed, its stamps coarse for 65535 clk     |
+|             | down                                 | or message in flight dropped uncounted (a message    |
+|             |                                      | that clk had already sampled is delivered), port     |
+|             |                                      | p's exchanges freed, its stamps coarse for 65535 clk |
 |             |                                      | cycles after release                                 |
 +-------------+--------------------------------------+------------------------------------------------------+
 | dmtd_rst_n  | Samplers, taggers and averages       | Phase and frequency of every port invalid until a    |
@@ -279,8 +288,10 @@ edge of clk after ``rst_n`` rises, long before R5.
 When ``rst_n`` falls, an access that starts at F3 or later completes with
 PSLVERR and no effect. An access that starts at F1 or F2, and an access
 that is waiting for the clk side when ``rst_n`` falls, complete with PSLVERR
-at F4. The one exception is an access that has been given ``pready``
-before ``rst_n`` falls, which completes normally. A write that ends with
+at F4. The exceptions complete normally. They are an access that has been
+given ``pready`` before ``rst_n`` falls, and an access whose response the
+slave had sampled on pclk at least two edges before F1. The ``pready`` of
+the latter rises at F2 at the latest. A write that ends with
 PSLVERR this way can have reached the register storage before the reset,
 but the reset returns every register on clk to its reset value, so none of
 its effect remains. A pulse on ``rst_n`` shorter than four pclk cycles
@@ -311,8 +322,9 @@ bus earlier waits with ``pready`` low and starts at P5.
 
 An access in flight when ``presetn`` falls is dropped at once. The slave
 never completes it, and ``pready`` stays low. Whether it took effect is
-free. It did exactly when its request had reached the register storage on
-clk before ``presetn`` fell. An APB master is expected to be reset with
+free. It did exactly when the clk side had sampled its request before
+``presetn`` fell, in which case the register storage takes it up to three
+clk cycles after ``presetn`` falls. An APB master is expected to be reset with
 ``presetn``. A master that keeps the access on the bus sees it taken again
 at P5 as a new access, so a write can take effect twice and a read of an
 event FIFO can pop two entries.
