@@ -31,9 +31,6 @@ module wtt_handshake_props #(
 
   localparam int unsigned CountWidth = 2;
   localparam int unsigned WaitWidth = 5;
-  // waits that the cover task must reach, below the bounds
-  localparam int unsigned ReturnCover = 8;
-  localparam int unsigned IdleCover = 12;
 
   // ===========================================================================
   // Reference of the item in flight
@@ -234,6 +231,10 @@ module wtt_handshake_props #(
   // ===========================================================================
 
 `ifdef FORMAL
+  // waits that the cover task must reach, below the bounds
+  localparam int unsigned ReturnCover = 8;
+  localparam int unsigned IdleCover = 12;
+
   always_comb begin
     // every delivery is the newest accepted item, whole and only once
     f_deliver_once :

@@ -25,7 +25,9 @@ module wtt_handshake #(
   // state with acked alone. The epoch changes with every hold, so an answer
   // that is still in flight from an earlier hold is never taken for this one.
   // Apart from a reset, every change of the destination levels flips one bit,
-  // and the source takes a level pair only when two samples agree.
+  // and the source releases the hold only when two samples agree. An up level
+  // seen for one edge while a reset changes two bits can at worst start an
+  // item that is dropped and counted in the next cycle.
 
   typedef enum logic [1:0] {
     SRC_HOLD = 2'd0,
@@ -130,7 +132,7 @@ module wtt_handshake #(
   assign src_peer         = {src_down_sync, src_acked_sync, src_epoch_sync};
   assign src_peer_steady  = src_peer == src_peer_q;
   assign src_frozen       = src_peer_steady && (src_peer == {2'b11, src_epoch_q});
-  assign src_peer_up      = src_peer_steady && (src_peer == {2'b00, src_epoch_q});
+  assign src_peer_up      = src_peer == {2'b00, src_epoch_q};
   assign src_peer_restart = src_down_sync && !src_acked_sync;
 
   assign src_up           = (src_state_q == SRC_UP) || ((src_state_q == SRC_WAIT) && src_peer_up);
