@@ -1529,8 +1529,8 @@ pclk at 200 MHz and clk at 533.33 MHz an access therefore completes at
 S + 7 in a simulation without metastability, and at S + 7 to S + 9 in
 silicon. The
 hand-over comes later than S + 1 only while the bridge's crossing
-restarts after a reset. An access that starts at R5 is handed over at R6
-or R7, and one that starts at P5 or P6 is handed over at P8.
+restarts after a reset. An access that starts at R5 is handed over at R7
+or R8, and one that starts at P5 or P6 is handed over at P9.
 
 An access completes with ``pslverr`` high in the cases of the following
 table. It then changes nothing and has no read side effect.

@@ -116,8 +116,8 @@
           if (value != (write ? 32'd20 : WindowRegReset)) begin
             fail($sformatf("%s: register %0d afterwards", what, value));
           end
-          if (start == 5 && (done_edge < 11 || done_edge > 12)) begin
-            fail($sformatf("%s: completed at R%0d, expected R11 or R12", what, done_edge));
+          if (start == 5 && (done_edge < 12 || done_edge > 13)) begin
+            fail($sformatf("%s: completed at R%0d, expected R12 or R13", what, done_edge));
           end
         end
         $display("%s: %s at E%0d", what, err ? "PSLVERR" : "served", done_edge);
@@ -226,7 +226,7 @@
     if (!u_s.irq) fail("irq not back 12 edges after presetn rose");
     u_s.u_apb.wr(RegIrqEnable, 32'h0);
 
-    // Starts at P1, P4, P5 and P6: all start at P5 or P6 and end at P13
+    // Starts at P1, P4, P5 and P6: all start at P5 or P6 and end at P14
     for (int i = 0; i < 8; i++) begin
       int          start;
       bit          write;
@@ -244,7 +244,7 @@
       window_access(1'b1, 1'b1, 0, start, write, data, rdata, err, done_edge);
       window_settled_value(value);
       if (err) fail($sformatf("%s: PSLVERR", what));
-      if (done_edge != 13) fail($sformatf("%s: completed at P%0d, expected P13", what, done_edge));
+      if (done_edge != 14) fail($sformatf("%s: completed at P%0d, expected P14", what, done_edge));
       if (!write && rdata != 32'd18) fail($sformatf("%s: read %0d, expected 18", what, rdata));
       if (value != (write ? data : 32'd18)) fail($sformatf("%s: register %0d afterwards", what,
                                                            value));
@@ -253,7 +253,7 @@
 
     // An access in flight when presetn falls is dropped; the bus keeps it, so
     // it is taken again at P5. It starts at E0, presetn falls after E2 and
-    // rises after E7, so P13 is E20.
+    // rises after E7, so P14 is E21.
     u_s.u_apb.wr(WindowReg, 32'd18);
     repeat (4) @(posedge u_s.pclk);
     window_reference();
@@ -271,8 +271,8 @@
       end
     join
     window_settled_value(value);
-    if (err || done_edge != 20) begin
-      fail($sformatf("write in flight at presetn: err %0d at E%0d, expected served at P13 (E20)",
+    if (err || done_edge != 21) begin
+      fail($sformatf("write in flight at presetn: err %0d at E%0d, expected served at P14 (E21)",
                      err, done_edge));
     end
     if (value != 32'd22) fail($sformatf("write in flight at presetn: register %0d", value));
