@@ -241,7 +241,7 @@ measured while other builds were loading the machine.
 | `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
 | Bench speed, two nodes | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
-| Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
+| Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, the crossing's two round waits to depth 50 only, every cover reached | | | `make formal` |
 | Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
 | Mutants run in CI (unit benches and quick proofs) | every one killed, proved equivalent or waived (two at most) | 12 of 12: 10 killed, 2 proved equivalent, in 450 s | 2^10 | 2^14 | `make mutants MUTANTS=M05,M08,M12,M13,M14,M19,M20,M23,M24,M28,M29,M30` |
 | All 30 mutants | as above | 18 top-level rows not run to a verdict on this commit (see the known issues) | 2^10 | 2^14 | `make mutants` |
@@ -272,8 +272,7 @@ The following table lists the units laid out by `make pnr`.
 
 This is not yet release 1.0. The items of the known-issues list below that
 block it are the units not yet laid out or failing, the gate-level test that
-has not run, the steady-state figure at the full ratio, and the APB
-crossing hazard on a clk reset.
+has not run, and the steady-state figure at the full ratio.
 
 ## Known issues
 
@@ -326,12 +325,12 @@ crossing hazard on a clk reset.
 - The worst clk setup path before placement runs from the exchange engine's
   registered slave-port decode through the port input mux into the slave
   table and the exchange counters, at +233.6 ps.
-- The handshake wrapper resets both of its sides when either side's reset
-  asserts, and that assertion reaches the other side's logic without a
-  synchronizer. A clk reset that asserts within the setup window of a pclk
-  edge can therefore upset the APB state machine for that edge, for example
-  completing a read without error and without data. Simulation does not
-  model it, and the wrapper has not been changed.
+- The DDMTD detector (`dmtd_result_run`) and the merger (`rx_run`) use the
+  output of a reset synchronizer fed by another domain's reset as a level in
+  clk logic that that reset does not clear. Its assertion reaches those flops
+  without a bit synchronizer behind it, as the handshake's did before it was
+  changed. The effect of a `dmtd_rst_n` or `rx_rst_n` assertion within the
+  setup window of a clk edge has not been analysed.
 - Two bit errors in one marker character can pass the next-word check and
   produce a record that mixes two exchanges (Interface Specification,
   section 11.5). The round-trip bound or the step threshold keeps it from
