@@ -325,6 +325,12 @@ has not run, and the steady-state figure at the full ratio.
 - The worst clk setup path before placement runs from the exchange engine's
   registered slave-port decode through the port input mux into the slave
   table and the exchange counters, at +233.6 ps.
+- The handshake restart has passed lint, elaboration and `make formal`, but
+  no two-node test has run on it yet (`apb_window_rst`, `apb_window_presetn`,
+  `reset_each_domain`, `latency_resets`, `collisions`, `irq` and
+  `link_idle_roles` cover it). The hand-over after a reset (R7 or R8, P9) and
+  the completion edges that the two window tests now expect (R12 or R13,
+  P14, E21) come from counting the synchronizer edges, not from a run.
 - The DDMTD detector (`dmtd_result_run`) and the merger (`rx_run`) use the
   output of a reset synchronizer fed by another domain's reset as a level in
   clk logic that that reset does not clear. Its assertion reaches those flops
