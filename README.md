@@ -247,11 +247,11 @@ measured while other builds were loading the machine.
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 10 resets (50 in an earlier run, same range) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (`+RESETS=10`) |
 | Arrival error over a phase sweep across the wrap (t2, t4, offset) | | 10.26, 9.58, 8.72 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
-| APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
+| APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified on the earlier handshake, not yet run with the restart through synchronizers | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
 | `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
 | Bench speed, two nodes | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
-| Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
+| Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, the crossing's two round waits to depth 50 only, every cover reached | | | `make formal` |
 | Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
 | Mutants, all 30 rows | every one killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 undecided and waived (M01, M02), from runs of the row groups below | 2^10 | 2^14 | `make mutants` |
 | Top-level mutant rows on the schema bench (15 rows) | | 15 killed, runs of 0 to 24 s, 99 s for all with the seven runs at `+MUTANT=0`, two at a time | 2^10 | 2^14 | `make mutants MUTANTS=M03,M04,M06,M07,M09,M10,M11,M15,M16,M17,M18,M21,M22,M25,M26` |
@@ -285,8 +285,7 @@ The following table lists the units laid out by `make pnr`.
 
 This is not yet release 1.0. The items of the known-issues list below that
 block it are the units not yet laid out or failing, the gate-level test that
-has not run, the steady-state figure at the full ratio, and the APB
-crossing hazard on a clk reset.
+has not run, and the steady-state figure at the full ratio.
 
 ## Known issues
 
@@ -359,12 +358,18 @@ crossing hazard on a clk reset.
 - The worst clk setup path before placement runs from the exchange engine's
   registered slave-port decode through the port input mux into the slave
   table and the exchange counters, at +233.6 ps.
-- The handshake wrapper resets both of its sides when either side's reset
-  asserts, and that assertion reaches the other side's logic without a
-  synchronizer. A clk reset that asserts within the setup window of a pclk
-  edge can therefore upset the APB state machine for that edge, for example
-  completing a read without error and without data. Simulation does not
-  model it, and the wrapper has not been changed.
+- The handshake restart has passed lint, elaboration and `make formal`, but
+  no two-node test has run on it yet (`apb_window_rst`, `apb_window_presetn`,
+  `reset_each_domain`, `latency_resets`, `collisions`, `irq` and
+  `link_idle_roles` cover it). The hand-over after a reset (R7 or R8, P9) and
+  the completion edges that the two window tests now expect (R12 or R13,
+  P14, E21) come from counting the synchronizer edges, not from a run.
+- The DDMTD detector (`dmtd_result_run`) and the merger (`rx_run`) use the
+  output of a reset synchronizer fed by another domain's reset as a level in
+  clk logic that that reset does not clear. Its assertion reaches those flops
+  without a bit synchronizer behind it, as the handshake's did before it was
+  changed. The effect of a `dmtd_rst_n` or `rx_rst_n` assertion within the
+  setup window of a clk edge has not been analysed.
 - Two bit errors in one marker character can pass the next-word check and
   produce a record that mixes two exchanges (Interface Specification,
   section 11.5). The round-trip bound or the step threshold keeps it from
