@@ -25,6 +25,7 @@ DV_BIN      := $(DV_BIN_DIR)/Vwtt_tb_top
 DV_LOG_DIR  := $(BUILD)/dv_logs_n$(LOG2N)
 
 DV_SRCS := \
+  $(DV_DIR)/tb/wtt_tb.vlt \
   $(DV_DIR)/ref/wtt_ref_pkg.sv \
   $(DV_DIR)/ref/wtt_ref_servo_pkg.sv \
   $(DV_DIR)/tb/wtt_tb_pkg.sv \

@@ -90,6 +90,7 @@ module wtt_apb_bfm
 
   task automatic access (input logic [AddrWidth-1:0] addr, input logic write,
                          input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
+    /*verilator no_inline_task*/
     while (busy) @(posedge pclk);
     busy        = 1'b1;
     req_addr    = addr;
@@ -104,17 +105,20 @@ module wtt_apb_bfm
 
   task automatic apb_write(input logic [AddrWidth-1:0] addr, input logic [31:0] data,
                            output logic err);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     access (addr, 1'b1, data, unused, err);
   endtask
 
   task automatic apb_read(input logic [AddrWidth-1:0] addr, output logic [31:0] data,
                           output logic err);
+    /*verilator no_inline_task*/
     access (addr, 1'b0, 32'h0, data, err);
   endtask
 
   // Accesses that must succeed
   task automatic wr(input logic [AddrWidth-1:0] addr, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic err;
     apb_write(addr, data, err);
     if (err) begin
@@ -124,6 +128,7 @@ module wtt_apb_bfm
   endtask
 
   task automatic rd(input logic [AddrWidth-1:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic err;
     apb_read(addr, data, err);
     if (err) begin
@@ -133,6 +138,7 @@ module wtt_apb_bfm
   endtask
 
   task automatic rd64(input logic [AddrWidth-1:0] addr, output longint value);
+    /*verilator no_inline_task*/
     logic [31:0] lo;
     logic [31:0] hi;
     rd(addr, lo);
@@ -145,6 +151,7 @@ module wtt_apb_bfm
   // ===========================================================================
 
   task automatic tt_set_role(input int unsigned port, input wtt_role_e role, output logic err);
+    /*verilator no_inline_task*/
     logic [31:0] roles;
     apb_read(RegRoles, roles, err);
     if (err) return;
@@ -153,11 +160,13 @@ module wtt_apb_bfm
   endtask
 
   task automatic tt_set_roles(input wtt_role_e role0, input wtt_role_e role1, output logic err);
+    /*verilator no_inline_task*/
     apb_write(RegRoles, {28'h0, role1, role0}, err);
   endtask
 
   task automatic tt_set_calib(input int unsigned port, input logic [31:0] tx_fixed,
                               input logic [31:0] rx_fixed, input logic [31:0] alpha);
+    /*verilator no_inline_task*/
     logic [AddrWidth-1:0] base;
     base = RegCalBase + 12'(port) * RegCalStride;
     wr(base + CalTxFixed, tx_fixed);
@@ -167,11 +176,13 @@ module wtt_apb_bfm
   endtask
 
   task automatic tt_enable(input logic [31:0] mask);
+    /*verilator no_inline_task*/
     wr(RegCtrl, mask);
   endtask
 
   task automatic tt_wait_lock(input longint timeout_fs, output logic freq_locked,
                               output logic phase_locked);
+    /*verilator no_inline_task*/
     logic   [31:0] status;
     longint        deadline;
     deadline     = longint'($time) + timeout_fs;
@@ -186,6 +197,7 @@ module wtt_apb_bfm
   endtask
 
   task automatic tt_read_record(output apb_rec_t rec);
+    /*verilator no_inline_task*/
     logic [31:0] word;
     logic [31:0] hi;
     rd(RegRecSeq, word);
@@ -212,12 +224,14 @@ module wtt_apb_bfm
   endtask
 
   task automatic tt_read_offset(output longint offset);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     rd(RegRecSeq, unused);
     rd64(RegRecOffsetLo, offset);
   endtask
 
   task automatic tt_read_time(output wtt_time_t t, output logic [7:0] epoch);
+    /*verilator no_inline_task*/
     logic [31:0] word;
     logic [31:0] hi;
     rd(RegTimeSecLo, word);
@@ -232,6 +246,7 @@ module wtt_apb_bfm
 
   task automatic tt_pop_event(input int unsigned index, output logic valid,
                               output wtt_event_cap_t cap);
+    /*verilator no_inline_task*/
     logic [AddrWidth-1:0] base;
     logic [         31:0] word;
     logic [         31:0] hi;
@@ -250,11 +265,13 @@ module wtt_apb_bfm
 
   task automatic read_count(input int unsigned port, input int unsigned index,
                             output logic [31:0] value);
+    /*verilator no_inline_task*/
     rd(RegCountBase + 12'(port) * RegCountStride + 12'(4 * index), value);
   endtask
 
   // Relative step of the time base
   task automatic tt_step(input longint sec, input longint subsec, input logic absolute);
+    /*verilator no_inline_task*/
     logic [47:0] s;
     logic [46:0] sub;
     s   = sec[47:0];

@@ -218,6 +218,7 @@
   endfunction
 
   task automatic lk_realign(int unsigned id, int unsigned hold, int b = -1, int par = -1);
+    /*verilator no_inline_task*/
     case (id)
       0: g_link[0].u_ms.realign(hold, b, par);
       1: g_link[0].u_sm.realign(hold, b, par);
@@ -639,6 +640,7 @@
   // other port's links stopped unless all_ports
   task automatic setup_links(int unsigned port, longint fiber_ms_fs, longint fiber_sm_fs,
                              bit all_ports = 1'b0);
+    /*verilator no_inline_task*/
     for (int unsigned id = 0; id < 2 * NumPorts; id++) begin
       longint fiber;
       lk_enable(id, all_ports || (id / 2 == port));
@@ -651,6 +653,7 @@
 
   // Calibration that matches the modeled link
   task automatic calib_from_links(int unsigned port);
+    /*verilator no_inline_task*/
     longint tx_ms;
     longint rx_ms;
     longint fiber_ms;
@@ -670,6 +673,7 @@
   endtask
 
   task automatic release_resets();
+    /*verilator no_inline_task*/
     repeat (5) @(posedge clk_m);
     u_m.presetn = 1'b1;
     u_s.presetn = 1'b1;
@@ -685,6 +689,7 @@
   endtask
 
   task automatic configure_node(bit slave_node, int unsigned port);
+    /*verilator no_inline_task*/
     wtt_role_e  roles[NumPorts];
     logic       err;
     wtt_calib_t cal;
@@ -711,6 +716,7 @@
   endtask
 
   task automatic wait_link(int unsigned port, longint limit_cycles);
+    /*verilator no_inline_task*/
     longint start;
     start = u_m.cycles;
     while (!(user_rx_link_up_s[port] && user_rx_link_up_m[port])) begin
@@ -723,6 +729,7 @@
   endtask
 
   task automatic wait_phase_valid(int unsigned port, longint limit_cycles);
+    /*verilator no_inline_task*/
     logic [31:0] status_m;
     logic [31:0] status_s;
     longint      start;
@@ -741,6 +748,7 @@
   endtask
 
   task automatic wait_recs(int unsigned count, longint limit_cycles);
+    /*verilator no_inline_task*/
     int unsigned target;
     longint      start;
     target = recs_seen + count;
@@ -757,6 +765,7 @@
 
   // Wait for count records that pass through the true-time checks
   task automatic wait_truth(int unsigned count, longint limit_cycles);
+    /*verilator no_inline_task*/
     int unsigned target;
     longint      start;
     target = recs_truth + count;
@@ -772,6 +781,7 @@
   endtask
 
   task automatic bring_up(int unsigned port, longint fiber_ms_fs, longint fiber_sm_fs);
+    /*verilator no_inline_task*/
     xport = port;
     setup_links(port, fiber_ms_fs, fiber_sm_fs);
     calib_from_links(port);
@@ -782,6 +792,7 @@
   endtask
 
   task automatic read_counts(bit slave_node, int unsigned port, output int unsigned c[NumCounts]);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     for (int unsigned j = 0; j < NumCounts; j++) begin
       if (slave_node) u_s.u_apb.read_count(port, j, value);
@@ -800,6 +811,7 @@
   // ===========================================================================
 
   task automatic finish_test();
+    /*verilator no_inline_task*/
     errors += u_m.u_apb.unexpected + u_s.u_apb.unexpected;
     $display("records %0d (exact %0d, coarse %0d, true-time checked %0d)", recs_seen, recs_exact,
              recs_coarse, recs_truth);

@@ -19,6 +19,7 @@ function automatic bit seq_published(logic [15:0] seq);
 endfunction
 
 task automatic quiet_clocks();
+  /*verilator no_inline_task*/
   u_m.u_vcxo.jitter_fs = 0.0;
   u_s.u_vcxo.jitter_fs = 0.0;
   u_m.u_vcxo.start_ppm = 0.0;
@@ -26,11 +27,13 @@ task automatic quiet_clocks();
 endtask
 
 task automatic wait_cycles(longint count);
+  /*verilator no_inline_task*/
   repeat (count) @(posedge clk_m);
 endtask
 
 // Wait for the next marker to leave (what 7) or arrive (what 6) on a link
 task automatic wait_marker(int unsigned id, int unsigned what, longint limit_cycles);
+  /*verilator no_inline_task*/
   longint start_count;
   longint start;
   start_count = lk_stat(id, what);
@@ -48,6 +51,7 @@ endtask
 
 task automatic check_count_delta(string name, int unsigned count_old, int unsigned count_new,
                                  int unsigned at_least);
+  /*verilator no_inline_task*/
   if (count_new - count_old < at_least) begin
     fail($sformatf(
          "counter %s rose by %0d, expected at least %0d", name, count_new - count_old, at_least));
@@ -55,6 +59,7 @@ task automatic check_count_delta(string name, int unsigned count_old, int unsign
 endtask
 
 task automatic check_traffic(int unsigned id, int unsigned min_frames);
+  /*verilator no_inline_task*/
   $display("user stream %0d: %0d frames sent, %0d checked, %0d words, %0d mismatches", id, tr_stat(
            id, 0), tr_stat(id, 1), tr_stat(id, 2), tr_stat(id, 3));
   if (tr_stat(id, 3) != 0)
@@ -69,6 +74,7 @@ endtask
 
 // Compare the APB view of the last record with the record seen at the port
 task automatic check_apb_record();
+  /*verilator no_inline_task*/
   apb_rec_t  a;
   wtt_xrec_t r;
   bit        found;
@@ -102,6 +108,7 @@ endtask
 // ===========================================================================
 
 task automatic test_exchange_e2e();
+  /*verilator no_inline_task*/
   int unsigned port;
   longint      fiber_ms;
   longint      fiber_sm;
@@ -152,6 +159,7 @@ endtask
 // ===========================================================================
 
 task automatic test_latency_resets();
+  /*verilator no_inline_task*/
   int          resets;
   real         err_min  [2];
   real         err_max  [2];
@@ -219,6 +227,7 @@ endtask
 // ===========================================================================
 
 task automatic test_phase_sweep();
+  /*verilator no_inline_task*/
   real start_s;
   real start_m;
   real last_s;
@@ -285,6 +294,7 @@ endtask
 // ===========================================================================
 
 task automatic test_marker_behind_frame();
+  /*verilator no_inline_task*/
   int unsigned moved;
   int unsigned pairs;
   watchdog_cycles = 3_000_000;
@@ -323,6 +333,7 @@ endtask
 // ===========================================================================
 
 task automatic test_rollover_exchange();
+  /*verilator no_inline_task*/
   bit crossed;
   bit wide;
   watchdog_cycles = 3_000_000;
@@ -374,6 +385,7 @@ endtask
 // ===========================================================================
 
 task automatic test_followup_behind_sync();
+  /*verilator no_inline_task*/
   int unsigned c0[NumCounts];
   int unsigned c1[NumCounts];
   int unsigned injected;
@@ -404,6 +416,7 @@ endtask
 // ===========================================================================
 
 task automatic test_master_step_frame();
+  /*verilator no_inline_task*/
   int unsigned c0[NumCounts];
   int unsigned c1[NumCounts];
   watchdog_cycles = 3_000_000;
@@ -433,6 +446,7 @@ endtask
 // ===========================================================================
 
 task automatic test_slave_step_merger();
+  /*verilator no_inline_task*/
   int          steps;
   int unsigned c0      [NumCounts];
   int unsigned c1      [NumCounts];
@@ -495,6 +509,7 @@ endtask
 // ===========================================================================
 
 task automatic test_master_reset_midexchange();
+  /*verilator no_inline_task*/
   watchdog_cycles = 3_000_000;
   bring_up(0, 2_000_000_000, 2_000_000_000);
   wait_phase_valid(0, 400_000);
@@ -514,6 +529,7 @@ endtask
 // ===========================================================================
 
 task automatic test_link_drop_midexchange();
+  /*verilator no_inline_task*/
   int unsigned c0[NumCounts];
   int unsigned c1[NumCounts];
   logic [15:0] dropped_seq;
@@ -541,6 +557,7 @@ endtask
 // ===========================================================================
 
 task automatic fault_setup();
+  /*verilator no_inline_task*/
   watchdog_cycles = 3_000_000;
   xchg_timeout_cycles = 32'd40_000;
   bring_up(0, 2_000_000_000, 2_000_000_000);
@@ -551,6 +568,7 @@ endtask
 // Arm one fault, wait for it to be applied, return the sequence number hit
 task automatic fault_once(int unsigned id, int unsigned what, wtt_kind_e kind, int unsigned stat,
                           output logic [15:0] seq);
+  /*verilator no_inline_task*/
   longint previous;
   longint start;
   previous = lk_stat(id, stat);
@@ -569,6 +587,7 @@ task automatic fault_once(int unsigned id, int unsigned what, wtt_kind_e kind, i
 endtask
 
 task automatic test_bad_crc();
+  /*verilator no_inline_task*/
   int unsigned c0[NumCounts];
   int unsigned c1[NumCounts];
   logic [15:0] seq_fu;
@@ -587,6 +606,7 @@ task automatic test_bad_crc();
 endtask
 
 task automatic test_code_errors();
+  /*verilator no_inline_task*/
   int unsigned c0[NumCounts];
   int unsigned c1[NumCounts];
   int unsigned c2[NumCounts];
@@ -614,6 +634,7 @@ task automatic test_code_errors();
 endtask
 
 task automatic test_unknown_seq();
+  /*verilator no_inline_task*/
   int unsigned c0[NumCounts];
   int unsigned c1[NumCounts];
   logic [15:0] seq;
@@ -629,6 +650,7 @@ task automatic test_unknown_seq();
 endtask
 
 task automatic test_exchange_timeout();
+  /*verilator no_inline_task*/
   int unsigned        c0      [NumCounts];
   logic        [31:0] value;
   logic        [15:0] seq;
@@ -661,6 +683,7 @@ endtask
 // ===========================================================================
 
 task automatic test_both_slave();
+  /*verilator no_inline_task*/
   logic [31:0] before_roles;
   logic [31:0] value;
   logic [31:0] previous;
@@ -746,6 +769,7 @@ endtask
 // ===========================================================================
 
 task automatic test_speed();
+  /*verilator no_inline_task*/
   longint start;
   watchdog_cycles = 3_000_000;
   u_m.u_vcxo.jitter_fs = 5000.0;
@@ -768,6 +792,7 @@ endtask
 // ===========================================================================
 
 task automatic test_random_init();
+  /*verilator no_inline_task*/
   watchdog_cycles = 1_000_000;
   bring_up(0, 64'd1_000_000_000, 64'd1_000_000_000);
   wait_phase_valid(0, 300_000);
@@ -779,6 +804,7 @@ endtask
 // ===========================================================================
 
 task automatic test_link_selftest();
+  /*verilator no_inline_task*/
   int unsigned checked;
   watchdog_cycles = 2_000_000;
   quiet_clocks();

@@ -4,6 +4,7 @@
 
   // With run clear only reports whether the name is known
   task automatic run_extra_test(input string name, input bit run, output bit known);
+    /*verilator no_inline_task*/
     known = 1'b1;
     case (name)
       "lock_10km":          if (run) test_lock_10km();

@@ -52,6 +52,7 @@
   // ===========================================================================
 
   task automatic test_link_idle_roles();
+    /*verilator no_inline_task*/
     longint up_cycles;
     longint limit_cycles;
     watchdog_cycles = 400_000;
@@ -92,6 +93,7 @@
   // ===========================================================================
 
   task automatic test_regs_read_clear();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     logic [31:0] again;
     logic [31:0] down[NumPorts];
@@ -162,6 +164,7 @@
   // a while b and then n become ready. b sits in slot 3 and n in a lower
   // slot, so slot order and readiness order disagree.
   task automatic test_xchg_ready_order();
+    /*verilator no_inline_task*/
     int unsigned hits;
     xg_setup(64'd1_000_000_000, 32'd4000, 900_000);
     wait_recs(1, 100_000);
@@ -211,6 +214,7 @@
 
   // With run clear only reports whether the name is known
   task automatic run_fault_test(input string name, input bit run, output bit known);
+    /*verilator no_inline_task*/
     known = 1'b1;
     case (name)
       "link_idle_roles": if (run) test_link_idle_roles();

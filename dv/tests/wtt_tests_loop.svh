@@ -187,6 +187,7 @@
   // true_offset_ps (slave minus master now), freq_error (2^-40), dac_word,
   // servo state, FREQ_LOCK, PHASE_LOCK, coarse
   task automatic sys_csv_open();
+    /*verilator no_inline_task*/
     string dir;
     string path;
     if (!$value$plusargs("CSV_DIR=%s", dir)) dir = "build";
@@ -218,6 +219,7 @@
   endfunction
 
   task automatic sys_csv_close();
+    /*verilator no_inline_task*/
     if (sys_csv != 0) $fclose(sys_csv);
     sys_csv = 0;
   endtask
@@ -228,6 +230,7 @@
 
   // Phase gains scaled for sync interval 2^s (reset values hold for s = 17)
   task automatic sys_servo_config(int unsigned s);
+    /*verilator no_inline_task*/
     u_s.u_apb.wr(RegPhaseKp, {11'h0, 5'(s - 14), 16'd47787});
     u_s.u_apb.wr(RegPhaseKi, {11'h0, 5'(s - 10), 16'd54613});
   endtask
@@ -236,6 +239,7 @@
   // the link comes up, so lock times count from the slave port's link-up
   task automatic sys_loop_up(int unsigned port, real slave_ppm, bit servo,
                              longint fiber_fs = SysFiber10kmFs);
+    /*verilator no_inline_task*/
     longint fiber_ms;
     longint fiber_sm;
     xport = port;
@@ -261,6 +265,7 @@
   // Restart the whole slave node at a new oscillator error; the receive reset
   // is released last, so the link comes up with the servo already enabled
   task automatic sys_restart_slave(real slave_ppm);
+    /*verilator no_inline_task*/
     u_s.rst_n = 1'b0;
     u_s.dmtd_rst_n = 1'b0;
     u_s.presetn = 1'b0;
@@ -296,6 +301,7 @@
 
   task automatic sys_wait(int unsigned kind, longint limit_cycles, output bit ok,
                           input int unsigned arg = 0);
+    /*verilator no_inline_task*/
     longint start;
     start = u_s.cycles;
     ok = 1'b0;
@@ -319,12 +325,14 @@
   endfunction
 
   task automatic sys_status(output logic [31:0] status);
+    /*verilator no_inline_task*/
     u_s.u_apb.rd(RegStatus, status);
   endtask
 
   // Frequency lock within 2 ms of link-up, phase lock within 300 sync
   // intervals after it
   task automatic sys_acquire(string label, output bit ok);
+    /*verilator no_inline_task*/
     bit          got;
     logic [31:0] status;
     real         fl_ms;
@@ -360,6 +368,7 @@
   // Relock after a disturbance: PHASE_LOCK within 300 intervals, then held
   // over two more records when hold is set
   task automatic sys_relock(string label, bit hold = 1'b0);
+    /*verilator no_inline_task*/
     bit          got;
     longint      start;
     int unsigned falls;
@@ -377,6 +386,7 @@
 
   // Word held while in HOLDOVER and equal to the integrator
   task automatic sys_check_holdover_word(string label, longint span_cycles);
+    /*verilator no_inline_task*/
     logic [31:0] word;
     logic [31:0] integ;
     logic [31:0] word2;
@@ -401,6 +411,7 @@
   endtask
 
   task automatic sys_link_slip(int unsigned id, output int b, output int par);
+    /*verilator no_inline_task*/
     case (id)
       0: begin
         b = int'(g_link[0].u_ms.bitslip);
@@ -431,6 +442,7 @@
   // ===========================================================================
 
   task automatic test_lock_10km();
+    /*verilator no_inline_task*/
     bit  ok;
     real ppm[2];
     int  runs;
@@ -463,6 +475,7 @@
   // ===========================================================================
 
   task automatic test_lock_full_ratio();
+    /*verilator no_inline_task*/
     bit  got;
     real ppm[2];
     ppm[0] = 20.0;
@@ -501,6 +514,7 @@
   // ===========================================================================
 
   task automatic test_steady_state();
+    /*verilator no_inline_task*/
     int unsigned count;
     int unsigned s;
     bit          ok;
@@ -565,6 +579,7 @@
   // ===========================================================================
 
   task automatic test_holdover_relink();
+    /*verilator no_inline_task*/
     bit          ok;
     bit          got;
     logic [31:0] status;
@@ -677,6 +692,7 @@
   // ===========================================================================
 
   task automatic test_master_step_relock();
+    /*verilator no_inline_task*/
     bit          ok;
     bit          got;
     int unsigned falls_f;
@@ -719,6 +735,7 @@
   // ===========================================================================
 
   task automatic test_dac_saturation();
+    /*verilator no_inline_task*/
     bit          got;
     logic [31:0] status;
     logic [31:0] integ;
@@ -775,6 +792,7 @@
   // ===========================================================================
 
   task automatic test_coarse_holdover();
+    /*verilator no_inline_task*/
     bit          ok;
     bit          got;
     logic [31:0] missed;
@@ -821,6 +839,7 @@
   // ===========================================================================
 
   task automatic test_freq_lock_kept();
+    /*verilator no_inline_task*/
     bit  got;
     int  b;
     int  par;
@@ -938,6 +957,7 @@
   end
 
   task automatic test_marker_bit_error();
+    /*verilator no_inline_task*/
     int unsigned cs0[NumCounts];
     int unsigned cs1[NumCounts];
     int unsigned cm0[NumCounts];

@@ -7,38 +7,45 @@
   // ===========================================================================
 
   task automatic sys_wr(bit node, logic [AddrWidth-1:0] addr, logic [31:0] data);
+    /*verilator no_inline_task*/
     if (node) u_s.u_apb.wr(addr, data);
     else u_m.u_apb.wr(addr, data);
   endtask
 
   task automatic sys_rd(bit node, logic [AddrWidth-1:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     if (node) u_s.u_apb.rd(addr, data);
     else u_m.u_apb.rd(addr, data);
   endtask
 
   task automatic sys_access(bit node, logic [AddrWidth-1:0] addr, bit write, logic [31:0] wdata,
                             output logic [31:0] rdata, output logic err);
+    /*verilator no_inline_task*/
     if (node) u_s.u_apb.access(addr, write, wdata, rdata, err);
     else u_m.u_apb.access(addr, write, wdata, rdata, err);
   endtask
 
   task automatic sys_step(bit node, longint sec, longint subsec, bit absolute);
+    /*verilator no_inline_task*/
     if (node) u_s.u_apb.tt_step(sec, subsec, absolute);
     else u_m.u_apb.tt_step(sec, subsec, absolute);
   endtask
 
   task automatic sys_cycles(bit node, longint count);
+    /*verilator no_inline_task*/
     if (node) repeat (int'(count)) @(posedge clk_s);
     else repeat (int'(count)) @(posedge clk_m);
   endtask
 
   task automatic sys_pclks(bit node, int count);
+    /*verilator no_inline_task*/
     if (node) repeat (count) @(posedge u_s.pclk);
     else repeat (count) @(posedge u_m.pclk);
   endtask
 
   // Single node bring-up without exchanges
   task automatic sys_node_up(real ppm);
+    /*verilator no_inline_task*/
     quiet_clocks();
     u_m.u_vcxo.start_ppm = ppm;
     u_s.u_vcxo.start_ppm = -ppm;
@@ -152,16 +159,19 @@
 
   // Absolute step to n periods and a fraction before a second boundary
   task automatic sys_pps_near(longint sec, longint periods, longint fraction);
+    /*verilator no_inline_task*/
     sys_step(1'b0, sec, longint'(LsbPerSec) - periods * longint'(PeriodLsb) - fraction, 1'b1);
   endtask
 
   task automatic sys_pps_expect_count(string what, int unsigned rises0, int unsigned rises);
+    /*verilator no_inline_task*/
     if (sys_pps_rises - rises0 != rises) begin
       fail($sformatf("%s: %0d PPS pulses, expected %0d", what, sys_pps_rises - rises0, rises));
     end
   endtask
 
   task automatic test_pps();
+    /*verilator no_inline_task*/
     int unsigned r0;
     longint      t_write;
     watchdog_cycles = 600_000;
@@ -293,6 +303,7 @@
 
   // Toggle one input mid-cycle, away from the rising edges
   task automatic sys_ev_toggle(bit node, int unsigned i, bit track = 1'b1);
+    /*verilator no_inline_task*/
     bit      level;
     sys_ev_t e;
     if (node) @(negedge clk_s);
@@ -315,6 +326,7 @@
   endtask
 
   task automatic sys_ev_config(bit node, int unsigned modes[NumEvents], bit enable);
+    /*verilator no_inline_task*/
     logic [31:0] cfg;
     cfg = '0;
     for (int i = 0; i < NumEvents; i++) begin
@@ -354,12 +366,14 @@
 
   task automatic sys_ev_pop(bit node, int unsigned i, output logic valid,
                             output wtt_event_cap_t cap);
+    /*verilator no_inline_task*/
     if (node) u_s.u_apb.tt_pop_event(i, valid, cap);
     else u_m.u_apb.tt_pop_event(i, valid, cap);
   endtask
 
   // FIFO level, every entry in order, then the pop of the empty FIFO
   task automatic sys_ev_drain(bit node, int unsigned i, string what);
+    /*verilator no_inline_task*/
     logic [31:0]    status;
     logic [31:0]    word;
     logic           valid;
@@ -395,6 +409,7 @@
   sys_ev_t     sys_burst[$];
 
   task automatic sys_ev_push_pop_full(bit node, int unsigned i);
+    /*verilator no_inline_task*/
     logic [31:0]          status;
     logic [31:0]          word;
     logic                 valid;
@@ -466,6 +481,7 @@
   // ===========================================================================
 
   task automatic test_events();
+    /*verilator no_inline_task*/
     int unsigned    modes[NumEvents];
     logic [31:0]    status;
     logic           valid;
@@ -563,6 +579,7 @@
 
   // Status bit set, irq follows its enable, W1C clears (unless the source holds)
   task automatic sys_irq_check(int unsigned bit_index, string name, bit holds = 1'b0);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     u_s.u_apb.rd(RegIrqStatus, status);
     if (!status[bit_index]) begin
@@ -588,6 +605,7 @@
   endtask
 
   task automatic test_irq();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic [31:0] value;
     bit          got;
@@ -805,6 +823,7 @@
 
   // presetn alone: storage, servo and time base keep running, irq low
   task automatic reset_apb_alone();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     logic [31:0] roles;
     logic [31:0] cal;
@@ -844,6 +863,7 @@
   // dmtd_rst_n alone: results invalid from the next edge until a full new
   // window, stamps coarse meanwhile, exchanges go on
   task automatic reset_helper_alone();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     logic        err;
     logic [7:0]  epoch;
@@ -911,6 +931,7 @@
   // rx_rst_n[p] alone, on port 0 while the FOLLOW_UP of an open exchange is
   // in assembly or in its crossing
   task automatic reset_receive_alone(int unsigned p, int unsigned other);
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int unsigned o0[NumCounts];
@@ -1008,6 +1029,7 @@
   // rst_n alone: accesses refused, outputs idle, rx side and links untouched,
   // defaults and time 0 after it
   task automatic reset_local_alone();
+    /*verilator no_inline_task*/
     reset_value_t defaults[$];
     logic [31:0]  value;
     logic [31:0]  irq_enable;
@@ -1154,6 +1176,7 @@
   endtask
 
   task automatic test_reset_each_domain();
+    /*verilator no_inline_task*/
     watchdog_cycles = 4_000_000;
     quiet_clocks();
     u_s.u_vcxo.start_ppm = 0.3;
@@ -1196,6 +1219,7 @@
   // the register's (amount 0)
   task automatic sys_steps_since(longint cyc, output int unsigned servo, output int unsigned reg0,
                                  output longint servo_cyc, output longint reg_cyc);
+    /*verilator no_inline_task*/
     servo = 0;
     reg0 = 0;
     servo_cyc = 0;
@@ -1214,6 +1238,7 @@
   endtask
 
   task automatic sys_collide_steps();
+    /*verilator no_inline_task*/
     bit          got;
     longint      l_s;
     longint      l_r;
@@ -1329,6 +1354,7 @@
 
   // Commit aimed into the computation of the next record
   task automatic sys_collide_commit();
+    /*verilator no_inline_task*/
     longint      p;
     longint      target;
     longint      l_w;
@@ -1385,6 +1411,7 @@
 
   // Role writes while the slave port runs
   task automatic sys_collide_roles();
+    /*verilator no_inline_task*/
     logic [31:0] roles_before;
     logic [31:0] value;
     logic        err;
@@ -1418,6 +1445,7 @@
   // A role write that takes the slave port away frees its entries and gives
   // HOLDOVER; the slave role back leaves it
   task automatic sys_collide_role_loss();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     logic        err;
     int unsigned c0[NumCounts];
@@ -1446,6 +1474,7 @@
 
   // STEP_CMD of 3 and DAC_MANUAL while the servo runs
   task automatic sys_collide_registers();
+    /*verilator no_inline_task*/
     logic [31:0] cmd_old;
     logic [31:0] value;
     logic        err;
@@ -1478,6 +1507,7 @@
   // A register step on the master while its slew runs: the deviations add up
   // to the slew total plus the step
   task automatic sys_collide_slew_step();
+    /*verilator no_inline_task*/
     localparam longint Total = 300_000;
     localparam longint Amount = 200_000;
     longint      c0;
@@ -1517,6 +1547,7 @@
   // Push and pop in one cycle with room in the FIFO: pushes every cycle for
   // six cycles, placed around the pop at a sweep of offsets
   task automatic sys_ev_push_pop_room(bit node, int unsigned i);
+    /*verilator no_inline_task*/
     logic           valid;
     wtt_event_cap_t cap;
     sys_ev_t        head;
@@ -1540,6 +1571,7 @@
   endtask
 
   task automatic test_collisions();
+    /*verilator no_inline_task*/
     int unsigned modes[NumEvents];
     bit          got;
     watchdog_cycles = 14 * SysCyclesPerMs;
@@ -1608,6 +1640,7 @@
 
   // Write and read back a register of a left-out feature
   task automatic sys_absent_reg(bit node, logic [AddrWidth-1:0] addr, string what);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     logic        err;
     sys_access(node, addr, 1'b1, 32'h5A5A_0F0F, value, err);
@@ -1619,6 +1652,7 @@
 
   task automatic sys_expect_reg(bit node, logic [AddrWidth-1:0] addr, logic [31:0] mask,
                                 logic [31:0] expected, string what);
+    /*verilator no_inline_task*/
     logic [31:0] value;
     logic        err;
     sys_access(node, addr, 1'b0, 32'h0, value, err);
@@ -1629,6 +1663,7 @@
   endtask
 
   task automatic test_build_options();
+    /*verilator no_inline_task*/
     logic [31:0] value;
     logic [31:0] features;
     logic        err;

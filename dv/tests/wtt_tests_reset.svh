@@ -16,6 +16,7 @@
 
   // The test sits at E(-2) when this returns
   task automatic window_reference();
+    /*verilator no_inline_task*/
     @(posedge u_s.pclk);
     window_ref_fs = longint'($time) + 2 * WindowPclkFs;
   endtask
@@ -30,6 +31,7 @@
 
   // Drive one reset port: 0 rst_n, 1 presetn
   task automatic window_drive(bit apb_reset, bit level);
+    /*verilator no_inline_task*/
     if (apb_reset) u_s.presetn = level;
     else u_s.rst_n = level;
   endtask
@@ -39,6 +41,7 @@
   task automatic window_access(bit apb_reset, bit level, int change_edge, int start, bit write,
                                logic [31:0] wdata, output logic [31:0] rdata, output logic err,
                                output longint done_edge);
+    /*verilator no_inline_task*/
     longint offset;
     offset = window_offset();
     fork
@@ -56,17 +59,20 @@
 
   // Register value once the clk side serves accesses again
   task automatic window_settled_value(output logic [31:0] value);
+    /*verilator no_inline_task*/
     repeat (12) @(posedge u_s.pclk);
     u_s.u_apb.rd(WindowReg, value);
   endtask
 
   task automatic window_release_rst();
+    /*verilator no_inline_task*/
     repeat (4) @(posedge u_s.pclk);
     #(window_offset());
     u_s.rst_n = 1'b1;
   endtask
 
   task automatic window_node_up();
+    /*verilator no_inline_task*/
     watchdog_cycles = 200_000;
     quiet_clocks();
     setup_links(0, 1_000_000_000, 1_000_000_000);
@@ -85,6 +91,7 @@
   // ===========================================================================
 
   task automatic test_apb_window_rst();
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     logic [31:0] value;
     logic        err;
@@ -193,6 +200,7 @@
   end
 
   task automatic test_apb_window_presetn();
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     logic [31:0] value;
     logic        err;
@@ -317,6 +325,7 @@
 
   // With run clear only reports whether the name is known
   task automatic run_reset_test(input string name, input bit run, output bit known);
+    /*verilator no_inline_task*/
     known = 1'b1;
     case (name)
       "apb_window_rst": if (run) test_apb_window_rst();

@@ -352,6 +352,7 @@
   // ===========================================================================
 
   task automatic xg_setup(longint fiber_fs, logic [31:0] timeout, longint watchdog);
+    /*verilator no_inline_task*/
     watchdog_cycles = watchdog;
     quiet_clocks();
     xchg_timeout_cycles = timeout;
@@ -360,6 +361,7 @@
 
   // Next SYNC pushed into the link toward the slave, with its slot index
   task automatic xg_next_sync(output logic [15:0] seq, output int idx);
+    /*verilator no_inline_task*/
     longint count;
     longint start;
     count = lk_stat(0, 7);
@@ -381,6 +383,7 @@
   // Wait until a word with this kind and sequence number left a node
   task automatic xg_wait_tx(bit slave_side, wtt_kind_e kind, logic [15:0] seq, longint after_fs,
                             longint limit, output longint fs);
+    /*verilator no_inline_task*/
     longint start;
     int     i;
     start = u_m.cycles;
@@ -405,6 +408,7 @@
   // side consumes the queue, so the word is found again on every try.
   task automatic xg_place_behind(int unsigned id, logic [7:0] type_code, logic [15:0] seq,
                                  logic [31:0] w[$], int skip);
+    /*verilator no_inline_task*/
     longint start;
     int     i;
     start = u_m.cycles;
@@ -424,6 +428,7 @@
   endtask
 
   task automatic xg_wait_fs(longint fs);
+    /*verilator no_inline_task*/
     if (fs > longint'($time)) #(fs - longint'($time));
   endtask
 
@@ -521,6 +526,7 @@
   // ===========================================================================
 
   task automatic test_xchg_stamp_first();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int unsigned first;
@@ -583,6 +589,7 @@
   // ===========================================================================
 
   task automatic test_xchg_followup_first();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int unsigned hits;
@@ -636,6 +643,7 @@
   // then swept over a clock period in eighths, with the words received in
   // lane 0 and then in lane 1, until both reach the engine in one cycle.
   task automatic test_xchg_same_cycle_stamp_followup();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int unsigned same;
@@ -720,6 +728,7 @@
   // every phase. Three words behind, it would toggle after 12 cycles, when
   // the crossing is already free for phases below half a period.
   task automatic test_xchg_event_crossing_busy();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     xg_setup(64'd1_000_000_000, 32'd4000, 600_000);
@@ -761,6 +770,7 @@
   // ===========================================================================
 
   task automatic test_xchg_master_queue_full();
+    /*verilator no_inline_task*/
     int unsigned cm0[NumCounts];
     int unsigned cm1[NumCounts];
     int unsigned cs0[NumCounts];
@@ -826,6 +836,7 @@
   // ===========================================================================
 
   task automatic test_xchg_late_delay_resp();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     logic [31:0] value;
@@ -873,6 +884,7 @@
   // ===========================================================================
 
   task automatic test_xchg_followup_claims_slot();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     logic [15:0] seq_lost;
@@ -925,6 +937,7 @@
   // ===========================================================================
 
   task automatic test_xchg_old_sync_stamp_after_newer();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     logic [15:0] seq_old;
@@ -1015,6 +1028,7 @@
   // Exchange c placed at least skip words behind the DELAY_RESP n, FOLLOW_UP
   // first or SYNC first
   task automatic xg_place_claim(logic [15:0] n, logic [15:0] c, bit followup_first, int skip);
+    /*verilator no_inline_task*/
     int          i;
     int          j;
     int          sync_slot;
@@ -1065,6 +1079,7 @@
   // FOLLOW_UP of a newer number for n's slot arrive then and are dropped.
 
   task automatic test_xchg_ready_slot_busy_arith();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int unsigned hits;
@@ -1115,6 +1130,7 @@
   // ===========================================================================
 
   task automatic test_xchg_timeout_while_ready();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     longint      open_n;
@@ -1174,6 +1190,7 @@
   // ===========================================================================
 
   task automatic test_xchg_slot_claim_during_arith();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     int          offsets[5] = '{0, 0, 40, 140, 270};
@@ -1225,6 +1242,7 @@
   end
 
   task automatic test_xchg_master_step_followup_late();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     xg_setup(64'd1_000_000_000, 32'd30_000, 900_000);
@@ -1284,6 +1302,7 @@
 
   // Cycles from the start of the STEP_CMD write to the first cycle of the new epoch
   task automatic xg_step_latency(output longint lead_fs);
+    /*verilator no_inline_task*/
     longint issue;
     int     steps_old;
     steps_old = xg_step_fs.size();
@@ -1294,6 +1313,7 @@
   endtask
 
   task automatic xg_step_amount(longint amount);
+    /*verilator no_inline_task*/
     u_s.u_apb.wr(RegStepSecLo, 32'h0);
     u_s.u_apb.wr(RegStepSecHi, 32'h0);
     u_s.u_apb.wr(RegStepSubLo, amount[31:0]);
@@ -1308,6 +1328,7 @@
   // the SYNC's arrival. A run hits the window when the stamp reaches the
   // engine carrying an epoch that is no longer current.
   task automatic test_xchg_slave_step_sync_in_merger();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     longint      lead_fs;
@@ -1384,6 +1405,7 @@
 
   // Servo enabled with the phase gains of the sync interval and waited into PHASE
   task automatic xg_servo_phase(longint limit, int unsigned sync_log2 = 14);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     longint      start;
     u_s.u_apb.wr(RegPhaseKp, {11'h0, 5'(sync_log2 - 14), 16'hBAAB});
@@ -1412,6 +1434,7 @@
   // it: no loop update and no step, while the next record of the new epoch
   // steers. The step is 2 ns, below STEP_THRESH.
   task automatic test_xchg_slave_step_during_arith();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     longint      lead_fs;
@@ -1504,6 +1527,7 @@
   // ===========================================================================
 
   task automatic test_xchg_role_loss_mid_exchange();
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     logic [15:0] seqs[$];
@@ -1546,6 +1570,7 @@
   // ===========================================================================
 
   task automatic xg_master_reset(output longint role_fs);
+    /*verilator no_inline_task*/
     u_m.rst_n = 1'b0;
     wait_cycles(20);
     u_m.rst_n = 1'b1;
@@ -1557,6 +1582,7 @@
   // First SYNC after MASTER was set, and the quiet period before it
   task automatic xg_first_sync(longint role_fs, output logic [15:0] seq, output int idx,
                                output longint sync_fs);
+    /*verilator no_inline_task*/
     longint quiet;
     xg_next_sync(seq, idx);
     sync_fs = (idx < 0) ? longint'($time) : xg_qtime(0, idx);
@@ -1570,6 +1596,7 @@
   endtask
 
   task automatic xg_reset_setup();
+    /*verilator no_inline_task*/
     xg_setup(64'd3_000_000_000, 32'd20_000, 1_500_000);
     xg_alias_on = 1'b1;
     wait_recs(2, 200_000);
@@ -1591,6 +1618,7 @@
   // ===========================================================================
 
   task automatic test_xchg_master_reset_sync_alias();
+    /*verilator no_inline_task*/
     int unsigned cs0[NumCounts];
     int unsigned cs1[NumCounts];
     longint      role1;
@@ -1622,6 +1650,7 @@
   // ===========================================================================
 
   task automatic test_xchg_master_reset_stale_dreq();
+    /*verilator no_inline_task*/
     int unsigned cs0[NumCounts];
     int unsigned cs1[NumCounts];
     int unsigned cm0[NumCounts];
@@ -1665,6 +1694,7 @@
   // ===========================================================================
 
   task automatic test_xchg_master_reset_old_followup();
+    /*verilator no_inline_task*/
     int unsigned cs0[NumCounts];
     int unsigned cs1[NumCounts];
     longint      role1;
@@ -1703,6 +1733,7 @@
   // The second SYNC's sequence characters are rewritten on the link with no
   // code error, as two bit errors that keep the code and disparity valid would
   task automatic xg_double_error(output logic [15:0] n);
+    /*verilator no_inline_task*/
     logic [15:0] n1;
     int          idx;
     longint      errored;
@@ -1716,6 +1747,7 @@
   endtask
 
   task automatic test_xchg_marker_seq_double_error(int unsigned sync_log2);
+    /*verilator no_inline_task*/
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     logic [15:0] n;
@@ -1838,6 +1870,7 @@
 
   // With run clear only reports whether the name is known
   task automatic run_xchg_test(input string name, input bit run, output bit known);
+    /*verilator no_inline_task*/
     known = 1'b1;
     case (name)
       "xchg_master_reset_sync_alias":   if (run) test_xchg_master_reset_sync_alias();
