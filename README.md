@@ -142,9 +142,16 @@ changed. For a one-line change in `rtl/wtt_xchg_slave.sv`, 4 of the 42
 generated C++ files changed (2.6 MB of 77 MB), no header changed, and the
 precompiled headers and unchanged files were taken from the cache.
 
-Verilator inlines every task of the APB model at each call in the tests,
-so the test code makes up about 64 MB of the 75 MB of generated C++ and
-most of a clean build.
+Every task of the testbench carries `/*verilator no_inline_task*/`, so
+Verilator compiles it once as a called function instead of copying it into
+each caller. With the tasks inlined, the tests' `initial` blocks became
+coroutines of several megabytes each, which filled four C++ files of 14 to
+15 MB and made up 74 MB of the 86 MB of generated C++. With called tasks
+the generated C++ is 21 MB and no file of test code exceeds 1.1 MB. The tasks read and
+write bench and node state, which Verilator reports as IMPURE, so the
+warning is waived for the bench files in `dv/tb/wtt_tb.vlt`. Note that a
+called task writes its output arguments through a reference while it runs
+rather than copying them out at its end.
 
 `make steady-full` runs the steady-state measurement at the full ratio
 (`LOG2N=14`) and the default sync interval of 2^17 cycles. The number of
@@ -239,7 +246,10 @@ measured while other builds were loading the machine.
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
 | `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
-| Bench speed, two nodes | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
+| Bench speed, two nodes, tasks inlined | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
+| Bench speed, two nodes, tasks called | | 4,323 local-clock cycles/s at a load average of 12 to 14 (10,100 per second of CPU time) | 2^10 | | `make speed` |
+| Clean bench build, ccache off, `DV_JOBS=3`, tasks inlined | | verilation alone 4 min 49 s at a load average of 1 to 14, C++ compile not timed to its end | 2^10 | | `make dv-build` |
+| Clean bench build, ccache off, `DV_JOBS=3`, tasks called | | 2 min 12 s in all (verilation 12 s), peak 377 MB, at a load average of about 13 | 2^10 | | `make dv-build` |
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
 | Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
 | Suite of `dv/tests.list` on the coverage build | every test passes | 55 passed, 1 failed (the listed known issue) | 2^10 | 2^14 | `make coverage` |
@@ -278,19 +288,24 @@ crossing hazard on a clk reset.
 ## Known issues
 
 - The per-landing CI misses its 30-minute aim. Most of its time goes into
-  three builds of the two-node bench (plain, coverage and full ratio), whose
-  four files of test code take 15 to 20 minutes each to compile at `-O2`,
-  and into the 2,000-exchange steady-state run (about 47 minutes on its own
-  core). A profile of `make speed` puts about 60 % of the run time in
+  the 2,000-exchange steady-state run (about 47 minutes on its own core).
+  The three builds of the two-node bench (plain, coverage and full ratio)
+  took most of the rest while the bench tasks were inlined, because four
+  files of test code took 15 to 20 minutes each to compile at `-O2`. With
+  the tasks called, a clean build takes about 2 minutes (see the results).
+  A profile of `make speed` puts about 60 % of the run time in
   Verilator's own work for every time step (sampling about 1,900 values for
   the assertions, evaluating triggers and resuming timed processes), 24 % in
   the two cores and 6 % in the bench models. Jitter puts every edge in its
   own time step (about 13 per local-clock cycle), so no change to the models
-  sped the bench up. A check run of an earlier version of `.ci/run` under
-  extra load took 122 minutes to its steady-state verdict. The committed
-  script builds the plain bench first and runs the rest at a lower priority
-  beside the steady-state run, and has not been timed. On a two-core machine
-  the CI would exceed its time limit.
+  sped the bench up. The run speed with called tasks has not been compared
+  with the inlined bench under equal load. The C++ optimization level
+  (`-O1`, `-Os`, per-file flags), `--threads 2` and
+  `--no-sched-zero-delay` have not been measured. A check run of an earlier
+  version of `.ci/run` under extra load took 122 minutes to its
+  steady-state verdict. The committed script builds the plain bench first
+  and runs the rest at a lower priority beside the steady-state run, and has
+  not been timed. On a two-core machine the CI would exceed its time limit.
 - Of the 30 mutants, CI runs the 12 whose tests are unit benches or
   equivalence proofs of a few seconds (all killed or proved equivalent). The
   other 18 need the whole bench verilated again per row, 15 minutes or more
