@@ -9,12 +9,14 @@ GL_NETLIST  ?= $(firstword $(wildcard $(GL_SYN_DIR)/1_synth.v $(GL_SYN_DIR)/1_2_
 GL_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_CELLS    := $(wildcard $(GL_CELL_DIR)/*RVT*.v) $(GL_CELL_DIR)/empty.v
 
-# The netlist is the default build, so the bench runs at its ratio
+# The netlist is the default build, so the bench runs at its ratio. The test
+# brings up an exchange on port 0 and waits for the slave's phase loop.
 GL_LOG2N    := 14
-GL_TEST     ?= lock_full_ratio
-GL_SEED     ?= 1
+GL_TEST     ?= build_options
+GL_SEED     ?= 36
 GL_JOBS     ?= 2
 GL_COPT     ?= -O1
+GL_SPLIT    ?= 5000
 
 .PHONY: gl-check-inputs gl-xcheck gl-build gl-test
 
@@ -64,7 +66,8 @@ GL_FLAT     := $(GL_OUT)/wtt_core_flat.v
 
 GL_VFLAGS := --binary --timing --timescale 1fs/1fs -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module wtt_tb_top \
-  -GLog2N=$(GL_LOG2N) -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(GL_JOBS) -CFLAGS $(GL_COPT)
+  -GLog2N=$(GL_LOG2N) -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(GL_JOBS) -CFLAGS $(GL_COPT) \
+  --output-split $(GL_SPLIT) --output-split-cfuncs $(GL_SPLIT)
 
 # The netlist's top is renamed so that the shell can take its name
 $(GL_RENAMED): $(GL_NETLIST) | gl-check-inputs
@@ -80,7 +83,8 @@ $(GL_FLAT): $(GL_RENAMED) $(GL_LIBS) | gl-check-inputs
 	@test $(words $(GL_LIBS)) -eq 5 || { echo "gl: expected 5 RVT TT Liberty files in $(GL_LIB_DIR)" >&2; exit 1; }
 	@mkdir -p $(GL_OUT)
 	TMPDIR=/tmp yosys -q -l $(GL_OUT)/flatten.log -p "read_liberty -ignore_miss_func $(GL_LIBS); \
-	  read_verilog $(GL_RENAMED); hierarchy -check -top wtt_core_netlist; flatten; opt_clean -purge; \
+	  read_verilog $(GL_RENAMED); hierarchy -check -top wtt_core_netlist; \
+	  setattr -mod -set keep_hierarchy 1 wtt_*; flatten; opt_clean -purge; \
 	  select -assert-none t:*_ASAP7_75t_R; write_verilog -noattr $@"
 
 gl-build: $(GL_VL_BIN)
