@@ -246,8 +246,8 @@ measured while other builds were loading the machine.
 | Mutants run in CI (unit benches and quick proofs) | every one killed, proved equivalent or waived (two at most) | 12 of 12: 10 killed, 2 proved equivalent, in 450 s | 2^10 | 2^14 | `make mutants MUTANTS=M05,M08,M12,M13,M14,M19,M20,M23,M24,M28,M29,M30` |
 | All 30 mutants | as above | 18 top-level rows not run to a verdict on this commit (see the known issues) | 2^10 | 2^14 | `make mutants` |
 | Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min and the steady-state verdict after 122 min | | | `bash .ci/run` |
-| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps, before the master stop fix and the APB start delay | | | `make synth` |
-| Cells after synthesis, default build | | 141,736 | | | `make synth` |
+| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +334.4, +1149.3, +1098.7, +3566.8 ps on the RTL of commit 9c1c7da, synthesis in 436 s | | | `make synth` |
+| Cells after synthesis, default build | | 140,492 on the RTL of commit 9c1c7da | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
 | Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` |
 | Synthesized netlist in a top-level test | passes | not run | 2^14 | 2^14 | `make gl-test` |
@@ -323,9 +323,10 @@ crossing hazard on a clk reset.
 - `make options` has run on the default, no_port1 and short_ratio builds
   (all pass, on an earlier commit with `-O0` builds). The no_pps, no_events and minimal builds are covered by lint
   and elaboration only.
-- The worst clk setup path before placement runs from the exchange engine's
-  registered slave-port decode through the port input mux into the slave
-  table and the exchange counters, at +233.6 ps.
+- The worst clk setup paths before placement end in the exchange
+  arithmetic's serial multiplier (partial product from the column counter,
+  +334.4 ps) and in the slave table from the exchange engine's registered
+  slave-port decode (+350.8 ps).
 - The handshake wrapper resets both of its sides when either side's reset
   asserts, and that assertion reaches the other side's logic without a
   synchronizer. A clk reset that asserts within the setup window of a pclk
