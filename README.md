@@ -249,7 +249,7 @@ measured while other builds were loading the machine.
 | Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +334.4, +1149.3, +1098.7, +3566.8 ps on the RTL of commit 9c1c7da, synthesis in 436 s | | | `make synth` |
 | Cells after synthesis, default build | | 140,492 on the RTL of commit 9c1c7da | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
-| Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` |
+| Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed on the netlist of commit 9c1c7da, in 2,581 s of Icarus at 2.0 GB | 2^14 | | `make gl-xcheck` |
 | Synthesized netlist in a top-level test | passes | not run | 2^14 | 2^14 | `make gl-test` |
 | Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | | | `make model` |
 
