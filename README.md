@@ -238,7 +238,7 @@ measured while other builds were loading the machine.
 | Arrival error over a phase sweep across the wrap (t2, t4, offset) | | 10.26, 9.58, 8.72 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
-| `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
+| `build_options` on the shipped builds | every build | no_pps passes on commit 9c1c7da. default, no_port1 and short_ratio passed on an earlier commit. no_events and minimal not run | 2^14 (short_ratio 2^10) | 2^14 | `make options` (`-O0` builds) |
 | Bench speed, two nodes | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
 | Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
@@ -272,7 +272,7 @@ The following table lists the units laid out by `make pnr`.
 
 This is not yet release 1.0. The items of the known-issues list below that
 block it are the units not yet laid out or failing, the gate-level test that
-has not run, the steady-state figure at the full ratio, and the APB
+has not passed, the steady-state figure at the full ratio, and the APB
 crossing hazard on a clk reset.
 
 ## Known issues
@@ -314,15 +314,25 @@ crossing hazard on a clk reset.
   timers. The exchange engine's own top
   (role decode, request arbitration and counters) is timed only in
   `make synth`.
-- `make gl-test` has not run. Three builds of the gate-level two-node bench
-  in Verilator were stopped by the machine's memory limit (24 GB shared with
-  other builds). `make gl-xcheck` passed on the netlist of an earlier commit,
-  before the APB start delay after `presetn` and the master's stop fix.
+- `make gl-test` has not passed. Earlier builds of the gate-level two-node
+  bench in Verilator were stopped by the machine's memory limit (24 GB
+  shared with other builds). A measured build on the netlist of commit
+  9c1c7da, with every cell flattened onto its Liberty function, held
+  4.56 GB in Verilator for the whole build and 8.2 GB with two compile jobs
+  at `-O1`, so memory was not the limit. Verilation alone took 25 minutes
+  and wrote 694 MB of C++ in 572 files, because the Liberty function of the
+  set/reset flop gives each of the 24,691 flops its own set and reset nets
+  and Verilator made a separate trigger of every one. At 3 files in
+  4 minutes the compile would have run for hours, so it was stopped. The
+  flops now stay cell instances with a model of their own, which leaves
+  the reset nets shared.
 - `make steady-full` (full ratio, default interval) has not been run, and
   lock at the longest sync interval (design review DR-3) has no test.
-- `make options` has run on the default, no_port1 and short_ratio builds
-  (all pass, on an earlier commit with `-O0` builds). The no_pps, no_events and minimal builds are covered by lint
-  and elaboration only.
+- `make options` has not run on every build of one commit. With `-O0`
+  builds, no_pps passed on commit 9c1c7da (build 686 s, test 567 s), and
+  default, no_port1 and short_ratio passed on an earlier commit. The
+  no_events and minimal builds have not run for lack of machine time and
+  are covered by lint and elaboration only.
 - The worst clk setup paths before placement end in the exchange
   arithmetic's serial multiplier (partial product from the column counter,
   +334.4 ps) and in the slave table from the exchange engine's registered
