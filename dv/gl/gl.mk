@@ -82,8 +82,7 @@ $(GL_RENAMED): $(GL_NETLIST) | gl-check-inputs
 # cell models, whose timing-check logic surrounds each of the 25,000 flops,
 # verilation ran past 6 GB. The flops stay cell instances with a model of
 # their own, because their Liberty function gives every flop its own set and
-# reset nets, and Verilator then scheduled each flop as a separate trigger
-# (690 MB of C++).
+# reset nets and so its own trigger in Verilator.
 $(GL_FLAT): $(GL_RENAMED) $(GL_LIBS) | gl-check-inputs
 	@test $(words $(GL_LIBS)) -eq 5 || { echo "gl: expected 5 RVT TT Liberty files in $(GL_LIB_DIR)" >&2; exit 1; }
 	@test $(words $(GL_SEQ_LIB)) -eq 1 || { echo "gl: no sequential RVT TT Liberty file in $(GL_LIB_DIR)" >&2; exit 1; }

@@ -250,7 +250,7 @@ measured while other builds were loading the machine.
 | Cells after synthesis, default build | | 140,492 on the RTL of commit 9c1c7da | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
 | Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed on the netlist of commit 9c1c7da, in 2,581 s of Icarus at 2.0 GB | 2^14 | | `make gl-xcheck` |
-| Synthesized netlist in a top-level test | passes | not run | 2^14 | 2^14 | `make gl-test` |
+| Synthesized netlist in a top-level test | passes | not run, the bench build does not finish (see the known issues) | 2^14 | 2^14 | `make gl-test` |
 | Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | | | `make model` |
 
 The following table lists the units laid out by `make pnr`.
@@ -314,18 +314,20 @@ crossing hazard on a clk reset.
   timers. The exchange engine's own top
   (role decode, request arbitration and counters) is timed only in
   `make synth`.
-- `make gl-test` has not passed. Earlier builds of the gate-level two-node
-  bench in Verilator were stopped by the machine's memory limit (24 GB
-  shared with other builds). A measured build on the netlist of commit
-  9c1c7da, with every cell flattened onto its Liberty function, held
-  4.56 GB in Verilator for the whole build and 8.2 GB with two compile jobs
-  at `-O1`, so memory was not the limit. Verilation alone took 25 minutes
-  and wrote 694 MB of C++ in 572 files, because the Liberty function of the
-  set/reset flop gives each of the 24,691 flops its own set and reset nets
-  and Verilator made a separate trigger of every one. At 3 files in
-  4 minutes the compile would have run for hours, so it was stopped. The
-  flops now stay cell instances with a model of their own, which leaves
-  the reset nets shared.
+- `make gl-test` has not passed, because no build of its bench finished.
+  Earlier builds in Verilator were stopped by the machine's memory limit
+  (24 GB shared with other builds). Two measured builds on the netlist of
+  commit 9c1c7da (`GL_JOBS=2`, `-O1`) show that memory is not the limit.
+  With every cell flattened onto its Liberty function, Verilator held
+  4.56 GB through the whole build and the build peaked at 8.2 GB with two
+  compile jobs. Verilation took 25 minutes and wrote 694 MB of C++ in 572
+  files. With the flops kept as cells with a model of their own (the
+  Liberty function gave each of the 24,691 flops its own set and reset
+  nets), Verilator peaked at 3.95 GB and took about 15 minutes, but the C++
+  was again 692 MB in 598 files, most of it the netlist's logic in the
+  settle, active and NBA regions. Both compiles managed 3 files in about 4
+  minutes, so a build would take hours, and both were stopped. The cause of
+  the C++ size has not been traced.
 - `make steady-full` (full ratio, default interval) has not been run, and
   lock at the longest sync interval (design review DR-3) has no test.
 - `make options` has not run on every build of one commit. With `-O0`
