@@ -255,7 +255,7 @@ measured while other builds were loading the machine.
 | Arrival error over a phase sweep across the wrap (t2, t4, offset) | | 10.26, 9.58, 8.72 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified on the earlier handshake, not yet run with the restart through synchronizers | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
-| `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
+| `build_options` on the shipped builds | every build | no_pps passes on commit 9c1c7da. default, no_port1 and short_ratio passed on an earlier commit. no_events and minimal not run | 2^14 (short_ratio 2^10) | 2^14 | `make options` (`-O0` builds) |
 | Bench speed, two nodes, tasks inlined | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
 | Bench speed, two nodes, tasks called | | 4,323 local-clock cycles/s at a load average of 12 to 14 (10,100 per second of CPU time) | 2^10 | | `make speed` |
 | Clean bench build, ccache off, `DV_JOBS=3`, tasks inlined | | verilation alone 4 min 49 s at a load average of 1 to 14, C++ compile not timed to its end | 2^10 | | `make dv-build` |
@@ -269,11 +269,11 @@ measured while other builds were loading the machine.
 | Schema bench build, two compile jobs, load average 14 to 19 | | 2,146 s (verilation 270 s) | 2^10 | | `make mutants` |
 | Mutant proofs on the unit alone (M05, M29 and M27; M01 and M02) | | equivalent in 8, 5 and 1,208 s; undecided in 346 and 403 s, waived | | | `make mutants MUTANTS=M05,M29,M27,M01,M02` |
 | Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min and the steady-state verdict after 122 min | | | `bash .ci/run` |
-| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +233.6, +1149.3, +1098.7, +3738.5 ps, before the master stop fix and the APB start delay | | | `make synth` |
-| Cells after synthesis, default build | | 141,736 | | | `make synth` |
+| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +334.4, +1149.3, +1098.7, +3566.8 ps on the RTL of commit 9c1c7da, synthesis in 436 s | | | `make synth` |
+| Cells after synthesis, default build | | 140,492 on the RTL of commit 9c1c7da | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
-| Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` |
-| Synthesized netlist in a top-level test | passes | not run | 2^14 | 2^14 | `make gl-test` |
+| Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed on the netlist of commit 9c1c7da, in 2,581 s of Icarus at 2.0 GB | 2^14 | | `make gl-xcheck` |
+| Synthesized netlist in a top-level test | passes | not run, the bench build does not finish (see the known issues) | 2^14 | 2^14 | `make gl-test` |
 | Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | | | `make model` |
 
 The following table lists the units laid out by `make pnr`.
@@ -295,7 +295,7 @@ The following table lists the units laid out by `make pnr`.
 
 This is not yet release 1.0. The items of the known-issues list below that
 block it are the units not yet laid out or failing, the gate-level test that
-has not run, and the steady-state figure at the full ratio.
+has not passed, and the steady-state figure at the full ratio.
 
 ## Known issues
 
@@ -356,23 +356,35 @@ has not run, and the steady-state figure at the full ratio.
   laid out again. The exchange engine's own top
   (role decode, request arbitration and counters) is timed only in
   `make synth`.
-- `make gl-test` has not run. Three builds of the gate-level two-node bench
-  in Verilator were stopped by the machine's memory limit (24 GB shared with
-  other builds). `make gl-xcheck` passed on the netlist of an earlier commit,
-  before the APB start delay after `presetn` and the master's stop fix.
-- `make steady-full` (full ratio, default interval) has not been run.
+- `make gl-test` has not passed, because no build of its bench finished.
+  Earlier builds in Verilator were stopped by the machine's memory limit
+  (24 GB shared with other builds). Two measured builds on the netlist of
+  commit 9c1c7da (`GL_JOBS=2`, `-O1`) show that memory is not the limit.
+  With every cell flattened onto its Liberty function, Verilator held
+  4.56 GB through the whole build and the build peaked at 8.2 GB with two
+  compile jobs. Verilation took 25 minutes and wrote 694 MB of C++ in 572
+  files. With the flops kept as cells with a model of their own (the
+  Liberty function gave each of the 24,691 flops its own set and reset
+  nets), Verilator peaked at 3.95 GB and took about 15 minutes, but the C++
+  was again 692 MB in 598 files, most of it the netlist's logic in the
+  settle, active and NBA regions. Both compiles managed 3 files in about 4
+  minutes, so a build would take hours, and both were stopped. The cause of
+  the C++ size has not been traced.
 - Lock at the longest sync interval (design review DR-3) is tested only in
   part. `lock_long_interval` checks frequency lock at S = 24, where no SYNC
   can be sent before it, and the wait in STEP that follows. Phase lock is
   checked at S = 15 instead, because it needs at least 16 records, which at
   S = 24 is over 2.7 x 10^8 cycles, or about 6 to 25 hours at the bench
   speeds that `make speed` measured. Phase lock at S = 24 has not been run.
-- `make options` has run on the default, no_port1 and short_ratio builds
-  (all pass, on an earlier commit with `-O0` builds). The no_pps, no_events and minimal builds are covered by lint
-  and elaboration only.
-- The worst clk setup path before placement runs from the exchange engine's
-  registered slave-port decode through the port input mux into the slave
-  table and the exchange counters, at +233.6 ps.
+- `make options` has not run on every build of one commit. With `-O0`
+  builds, no_pps passed on commit 9c1c7da (build 686 s, test 567 s), and
+  default, no_port1 and short_ratio passed on an earlier commit. The
+  no_events and minimal builds have not run for lack of machine time and
+  are covered by lint and elaboration only.
+- The worst clk setup paths before placement end in the exchange
+  arithmetic's serial multiplier (partial product from the column counter,
+  +334.4 ps) and in the slave table from the exchange engine's registered
+  slave-port decode (+350.8 ps).
 - The handshake restart has passed lint, elaboration and `make formal`, but
   no two-node test has run on it yet (`apb_window_rst`, `apb_window_presetn`,
   `reset_each_domain`, `latency_resets`, `collisions`, `irq` and
