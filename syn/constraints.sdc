@@ -66,12 +66,15 @@ proc port_clock {name} {
 # tree's insertion delay (150 to 180 ps at the slow corner on the merger).
 # Without it a unit that registers a wide input bus directly needs a hold
 # buffer on every bit, which the core itself never needs.
+# The insertion delay is given as source latency, because clock-tree
+# synthesis marks every clock propagated, virtual ones included, and a
+# propagated clock drops its ideal network latency.
 set io_latency 200.0
 set periods [dict create clk $clk_period rx_clk $clk_period rx_clk0 $clk_period \
   rx_clk1 $clk_period dmtd_clk $dmtd_period pclk $pclk_period]
 foreach clock $clocks {
   create_clock -name v_$clock -period [dict get $periods $clock]
-  set_clock_latency $io_latency [get_clocks v_$clock]
+  set_clock_latency -source $io_latency [get_clocks v_$clock]
 }
 if {[llength $clocks] > 1} {
   set groups {}
