@@ -163,7 +163,9 @@ event unit and the register file. Each unit gets the clocks of the core
 whose ports it has and separate minimum and maximum delays on every port.
 Because a unit's ports face flops of other units on the same clock tree,
 those delays are taken from virtual clocks that carry a 200 ps insertion
-delay. `syn/report.py` reads each unit's routed nets, the router's last
+delay. It is set as source latency, because clock-tree synthesis marks
+every clock propagated, virtual ones included, and a propagated clock loses
+its ideal network latency. `syn/report.py` reads each unit's routed nets, the router's last
 violation count and the setup and hold slack at the slow (WC) and fast (BC)
 corners, and fails on any report it cannot read.
 
