@@ -255,20 +255,26 @@ measured while other builds were loading the machine.
 | Synthesized netlist in a top-level test | passes | not run | 2^14 | 2^14 | `make gl-test` |
 | Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | | | `make model` |
 
-The following table lists the units laid out by `make pnr`.
+The following table lists the units laid out by `make pnr`. The exchange
+table and the register file were laid out with the committed SDC. The other
+units were laid out while the virtual clocks still carried their latency as
+network latency, which clock-tree synthesis dropped. Their figures below come
+from the signoff script run again on those layouts with the 200 ps source
+latency added, and their unrouted nets and router violations from those
+layouts' own runs. They were not laid out again.
 
 | Unit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
-| `wtt_pps_event` | 1,654 | 0 | 0 | +1179.2 | +15.0 | +1352.9 | +26.8 |
-| `wtt_merger` | 5,790 | 0 | 0 | +604.1 | +19.6 | +588.8 | +28.7 |
-| `wtt_timebase` | 6,159 | 0 | 0 | +778.4 | +19.2 | +1155.1 | +31.3 |
-| `wtt_framer` | 7,345 | 0 | 0 | +863.1 | +21.3 | +1300.0 | +27.0 |
-| `wtt_xchg_arith` | 15,819 | 0 | 0 | +141.8 | +33.8 | +1056.3 | +38.3 |
-| `wtt_xchg_master` | 6,128 | 0 | 0 | +740.5 | +16.8 | +1186.0 | +38.3 |
-| `wtt_ddmtd` | 14,979 | 0 | 0 | +788.8 | +24.3 | +1346.4 | +23.8 |
-| `wtt_servo` | 16,431 | 0 | 0 | +156.4 | +33.0 | +1075.5 | +36.4 |
-| `wtt_xchg_slave` | 13,638 | 0 | 0 | -4.3 | +25.5 | +597.7 | +37.1 |
-| `wtt_regs` | failed at clock-tree synthesis, see the known issues | | | | | | |
+| `wtt_pps_event` | 1,654 | 0 | 0 | +984.2 | +58.1 | +1161.2 | +10.1 |
+| `wtt_merger` | 5,790 | 0 | 0 | +404.1 | +64.2 | +388.8 | +14.5 |
+| `wtt_timebase` | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
+| `wtt_framer` | 7,345 | 0 | 0 | +847.8 | +59.8 | +1100.0 | +11.6 |
+| `wtt_xchg_arith` | 15,819 | 0 | 0 | +141.8 | +84.0 | +1039.7 | +38.3 |
+| `wtt_xchg_master` | 6,128 | 0 | 0 | +561.5 | +83.4 | +986.0 | +15.5 |
+| `wtt_ddmtd` | 14,979 | 0 | 0 | +788.8 | +55.8 | +1153.6 | +17.4 |
+| `wtt_servo` | 16,431 | 0 | 0 | +156.4 | +81.0 | +968.4 | +36.4 |
+| `wtt_xchg_slave` | 11,713 | 0 | 0 | +19.0 | +82.7 | +605.7 | +37.1 |
+| `wtt_regs` | third attempt not finished, see the known issues | | | | | | |
 
 ## Release
 
@@ -305,17 +311,25 @@ crossing hazard on a clk reset.
   miter of the unit and ABC's `dprove`, not with eqy or mcy as the
   requirements name, because eqy's partitioned check fails on the mutated
   flop's own partition.
-- `make pnr` has not passed every unit. The time base, framer, DDMTD
-  detector, merger, PPS and event unit, exchange arithmetic and master and
-  the servo meet every check. The register file failed twice at clock-tree synthesis, where
-  hold repair reached the buffer limit with about 6,000 failing endpoints
-  (worst -239 ps at WC) on its record and time-snapshot flops, and those
-  runs predate the APB start delay after `presetn`. The exchange table
-  (`wtt_xchg_slave`) misses setup at WC by 4.3 ps after one attempt, on the
-  recovery check from the `rst_n` port through its buffer tree to the entry
-  timers. The exchange engine's own top
-  (role decode, request arbitration and counters) is timed only in
-  `make synth`.
+- `make pnr` has not passed every unit. The register file failed twice at
+  clock-tree synthesis, where hold repair reached the buffer limit with
+  about 6,000 failing endpoints (worst -239 ps at WC). The cause was the
+  SDC. Clock-tree synthesis marked the virtual clocks propagated, which
+  dropped their 200 ps latency, so every port path was timed against a
+  launch at 0 ps while the unit's five-level clock tree reaches its flops
+  after 300 to 345 ps at WC. With the latency given as source latency, the
+  third attempt passed clock-tree synthesis with 444 hold buffers (worst
+  hold slack +0.02 ps there), but its routing has not completed, so the
+  register file has no signed-off figure yet. The exchange
+  table (`wtt_xchg_slave`) meets every check on its second attempt, after
+  its entry timers were taken off the asynchronous reset. Its worst setup
+  path at WC is not that reset, which has over 1 ns of slack, but the
+  combinational path from `merger_slave_stamp` through the table update to
+  the count output `slave_top_epoch_bad`. The same path gave the -4.3 ps of
+  the first attempt and now has +19.0 ps, after the resizer. Registering the
+  count outputs inside the table would give it a whole cycle. The exchange
+  engine's own top (role decode, request arbitration and counters) is timed
+  only in `make synth`.
 - `make gl-test` has not run. Three builds of the gate-level two-node bench
   in Verilator were stopped by the machine's memory limit (24 GB shared with
   other builds). `make gl-xcheck` passed on the netlist of an earlier commit,
