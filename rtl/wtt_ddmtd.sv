@@ -117,12 +117,16 @@ module wtt_ddmtd
   // DDMTD reset seen on clk
   // ===========================================================================
 
+  // The helper reset is sampled as data, not used as a reset, because
+  // dmtd_result_run steers clk flops that rst_n alone clears. An asynchronous
+  // assertion could otherwise reach them inside their setup window.
   logic dmtd_result_run;
 
-  wtt_sync_reset u_sync_reset_dmtd (
-      .clk      (clk),
-      .rst_in_n (dmtd_rst_n),
-      .rst_out_n(dmtd_result_run)
+  wtt_sync_bit u_sync_dmtd_run (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .d_async(dmtd_rst_n),
+      .q_sync (dmtd_result_run)
   );
 
   // ===========================================================================

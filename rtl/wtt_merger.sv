@@ -43,12 +43,16 @@ module wtt_merger
   // Receive reset seen on clk
   // ===========================================================================
 
+  // The receive reset is sampled as data, not used as a reset, because rx_run
+  // steers clk flops that rst_n alone clears. An asynchronous assertion could
+  // otherwise reach them inside their setup window.
   logic rx_run;
 
-  wtt_sync_reset u_sync_reset_rx (
-      .clk      (clk),
-      .rst_in_n (rx_rst_n),
-      .rst_out_n(rx_run)
+  wtt_sync_bit u_sync_rx_run (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .d_async(rx_rst_n),
+      .q_sync (rx_run)
   );
 
   logic [  QuietWidth-1:0] quiet_q;
