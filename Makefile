@@ -22,7 +22,7 @@ RTL_FILES := $(shell cat $(RTL_F))
 vparams = $(addprefix -G,$(PARAMS_$(1)))
 sparams = $(addprefix -G ,$(PARAMS_$(1)))
 
-.PHONY: all lint elab test unit formal coverage mutants model synth pnr clean
+.PHONY: all lint elab test unit formal coverage mutants model synth pnr pnr-signoff clean
 
 all: lint elab test
 
@@ -91,6 +91,9 @@ synth:
 
 pnr:
 	bash syn/run.sh pnr $(BUILD)/pnr
+
+pnr-signoff:
+	bash syn/run.sh signoff $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

@@ -41,8 +41,21 @@ case $stage in
     done
     python3 "$repo/syn/report.py" pnr "$out" $units
     ;;
+  signoff)
+    # Times each routed unit again against the current SDC, without a new
+    # layout
+    for unit in $units; do
+      results="$out/$unit/results/asap7/$unit/base"
+      [ -f "$results/6_final.odb" ] || { echo "$unit has no routed layout in $out" >&2; exit 1; }
+      cp "$repo/syn/constraints.sdc" "$results/signoff.sdc"
+      SIGNOFF_SDC=signoff.sdc flow "$out/$unit" UNIT="$unit" run RUN_SCRIPT="$repo/syn/signoff.tcl" \
+        RUN_LOG_NAME_STEM=signoff > "$out/$unit/signoff.rpt" 2>&1 \
+        || echo "$unit signoff failed, log $out/$unit/signoff.rpt"
+    done
+    python3 "$repo/syn/report.py" pnr "$out" $units
+    ;;
   *)
-    echo "usage: run.sh synth|pnr OUTDIR" >&2
+    echo "usage: run.sh synth|pnr|signoff OUTDIR" >&2
     exit 2
     ;;
 esac

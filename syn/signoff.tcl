@@ -3,7 +3,13 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# A re-time names the current project SDC, copied beside the layout
+if {[info exists ::env(SIGNOFF_SDC)]} {
+  load_design 6_final.odb $::env(SIGNOFF_SDC)
+} else {
+  load_design 6_final.odb 6_final.sdc
+}
 set_propagated_clock [all_clocks]
 
 set spef $::env(RESULTS_DIR)/6_final.spef
