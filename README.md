@@ -246,9 +246,9 @@ measured while other builds were loading the machine.
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
 | `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
-| Bench speed, two nodes, tasks inlined | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18 | 2^10 | | `make speed` |
-| Bench speed, two nodes, tasks called | | 4,323 local-clock cycles/s at a load average of 12 to 14 (10,100 per second of CPU time) | 2^10 | | `make speed` |
-| Clean bench build, ccache off, `DV_JOBS=3`, tasks inlined | | verilation alone 4 min 49 s at a load average of 1 to 14, C++ compile not timed to its end | 2^10 | | `make dv-build` |
+| Bench speed, two nodes, tasks inlined | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18, 8,827 at a load average of about 7 beside the bench with called tasks | 2^10 | | `make speed` |
+| Bench speed, two nodes, tasks called | | 9,428 local-clock cycles/s at a load average of about 7 beside the inlined bench (same output), 4,323 at a load average of 12 to 14 | 2^10 | | `make speed` |
+| Clean bench build, ccache off, `DV_JOBS=3`, tasks inlined | | 31 min 56 s in all (verilation 4 min 49 s at a load average of 1 to 14, C++ compile 27 min 7 s at about 13), peak 1.77 GB | 2^10 | | `make dv-build` |
 | Clean bench build, ccache off, `DV_JOBS=3`, tasks called | | 2 min 12 s in all (verilation 12 s), peak 377 MB, at a load average of about 13 | 2^10 | | `make dv-build` |
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.9 % / 96.5 %, test-plan cover points 10 of 12 | 2^10 | 2^14 | `make coverage` |
 | Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 6 of 6 unbounded, every cover reached | | | `make formal` |
@@ -298,9 +298,9 @@ crossing hazard on a clk reset.
   the assertions, evaluating triggers and resuming timed processes), 24 % in
   the two cores and 6 % in the bench models. Jitter puts every edge in its
   own time step (about 13 per local-clock cycle), so no change to the models
-  sped the bench up. The run speed with called tasks has not been compared
-  with the inlined bench under equal load. The C++ optimization level
-  (`-O1`, `-Os`, per-file flags), `--threads 2` and
+  sped the bench up. Run side by side once, the bench with called tasks
+  gave the same output as the inlined bench and was about 7 % faster. The
+  C++ optimization level (`-O1`, `-Os`, per-file flags), `--threads 2` and
   `--no-sched-zero-delay` have not been measured. A check run of an earlier
   version of `.ci/run` under extra load took 122 minutes to its
   steady-state verdict. The committed script builds the plain bench first
