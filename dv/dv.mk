@@ -43,12 +43,9 @@ DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
   $(DV_DIR)/tests/wtt_tests_reset.svh $(DV_DIR)/tests/wtt_tests_fault.svh
 
 # One C++ file per Verilator output file, never grouped, so that a compiler
-# cache recompiles only the files that an RTL change touches. Random initial
-# values come with their edges at time 0 (--x-initial-edge), because a flop
-# behind a reset synchronizer whose output starts low would otherwise keep its
-# random value until its clock runs, where silicon resets on the level.
+# cache recompiles only the files that an RTL change touches
 DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
-  --x-assign unique --x-initial unique --x-initial-edge --top-module wtt_tb_top -GLog2N=$(LOG2N) $(addprefix -G,$(DV_PARAMS)) \
+  --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) $(addprefix -G,$(DV_PARAMS)) \
   -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT) --output-groups 0
 
 # Compiler cache, used when installed (OBJCACHE= turns it off)

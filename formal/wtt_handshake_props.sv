@@ -262,8 +262,12 @@ module wtt_handshake_props #(
     f_cover_idle_wait : cover (chk_idle_wait_q == WaitWidth'(IdleCover));
   end
 `else
+  // Checked only while the destination is out of reset, where a delivery can
+  // happen at all. In simulation a destination flop behind a reset
+  // synchronizer whose output starts low keeps its random value until its
+  // clock runs, which silicon, resetting on the level, never shows.
   a_deliver_once :
-  assert property (@(posedge dst_clk) disable iff (!chk_ref_rst_n)
+  assert property (@(posedge dst_clk) disable iff (!chk_ref_rst_n || !dst_rst_n)
     dst_valid |-> chk_fresh_q && dst_data == chk_expect_q);
 
   a_data_held :

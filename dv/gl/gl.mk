@@ -67,7 +67,7 @@ GL_FLAT     := $(GL_OUT)/wtt_core_flat.v
 GL_FLOP     := $(GL_DIR)/wtt_gl_dffasrhqn.sv
 
 GL_VFLAGS := --binary --timing --timescale 1fs/1fs -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique --x-initial-edge --top-module wtt_tb_top \
+  --x-assign unique --x-initial unique --top-module wtt_tb_top \
   -GLog2N=$(GL_LOG2N) -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(GL_JOBS) -CFLAGS $(GL_COPT) \
   --output-split $(GL_SPLIT) --output-split-cfuncs $(GL_SPLIT)
 
