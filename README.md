@@ -183,7 +183,9 @@ delay. It is set as source latency, because clock-tree synthesis marks
 every clock propagated, virtual ones included, and a propagated clock loses
 its ideal network latency. `syn/report.py` reads each unit's routed nets, the router's last
 violation count and the setup and hold slack at the slow (WC) and fast (BC)
-corners, and fails on any report it cannot read.
+corners, and fails on any report it cannot read. `make pnr-signoff` times
+the routed units of `build/pnr` again against the current SDC without a new
+layout.
 
 ## Protocol models
 
@@ -282,9 +284,9 @@ The following table lists the units laid out by `make pnr`. The exchange
 table and the register file were laid out with the committed SDC. The other
 units were laid out while the virtual clocks still carried their latency as
 network latency, which clock-tree synthesis dropped. Their figures below come
-from the signoff script run again on those layouts with the 200 ps source
-latency added, and their unrouted nets and router violations from those
-layouts' own runs. They were not laid out again.
+from `make pnr-signoff` on those layouts with the 200 ps source latency,
+and their unrouted nets and router violations from those layouts' own runs.
+They were not laid out again.
 
 | Unit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
@@ -448,7 +450,11 @@ has not passed, and the steady-state figure at the full ratio.
   `dv/known_issues.list`. Seed 72 passed on the current RTL, whose flops
   draw other initial values, so the entry stays for the other seeds. The
   bench has not been changed to run each receive clock while its reset is
-  asserted.
+  asserted. Verilator's `--x-initial-edge` removes the effect but also
+  clocks every bench monitor and assertion on the random state at time 0,
+  which failed `random_init`, so it is not used. For the same reason the
+  handshake checker's delivery assertion is checked only while the
+  destination is out of reset (`build_options` at 2^14 failed on it before).
 - Several tests read bench-visible state inside the core (the time base
   value, exchange records, servo status and the active calibration) besides
   the ports and registers.
