@@ -11,6 +11,7 @@
   // Sync interval of the running test, which steady_state can lengthen
   longint            sys_interval_cycles = SysIntervalCycles;
   localparam longint SysStepThresh = 64'd1_048_576;
+  localparam longint SysRailLeftRun = 16;
   localparam longint SysFiber10kmFs = 64'd49_000_000_000;
   localparam real    SysFsPerLsb = 1.0e6 / 65536.0;
 
@@ -844,6 +845,12 @@
     string       rail;
     logic [19:0] rail_word;
     logic [ 1:0] rail_bits;
+    longint      inside_cyc;
+    longint      inside_fs;
+    longint      left_cyc;
+    longint      left_fs;
+    logic [19:0] left_word;
+    real         left_offset_ps;
     sign = high ? -1.0 : 1.0;
     rail = high ? "upper" : "lower";
     rail_word = high ? 20'hFFFFF : 20'h0;
@@ -889,12 +896,48 @@
     // Back inside the pull range: word leaves the rail once the offset gathered
     // on the rail is worked off (2,000 LSB per interval at 1 ppm), lock returns
     u_s.u_vcxo.start_ppm = 19.0 * sign;
-    sys_wait(7, 300 * SysIntervalCycles, got);
-    if (!got) fail("error back inside the range: word stays on the rail");
-    else $display("rail left after %.1f sync intervals, word %h, offset %.1f ps", sys_intervals(
-        longint'($time) - sys_freq_lock_first_fs), u_s.dac_word, sys_true_offset_ps());
-    sys_wait(1, 330 * sys_interval_cycles, got);
+    inside_cyc = u_s.cycles;
+    inside_fs = longint'($time);
+    sys_wait(5, 300 * SysIntervalCycles, got, int'(SERVO_PHASE));
+    if (!got) begin
+      fail("error back inside the range: no PHASE");
+      return;
+    end
+
+    // Count the rail as left only after 16 intervals off it, because a
+    // frequency update in STEP can lift the word off the rail for one update.
+    // The relock window still starts at the first cycle off the rail.
+    left_cyc = 0;
+    forever begin
+      if (sys_cond(7, 0)) begin
+        if (left_cyc == 0) begin
+          left_cyc = u_s.cycles;
+          left_fs = longint'($time);
+          left_word = u_s.dac_word;
+          left_offset_ps = sys_true_offset_ps();
+        end else if (u_s.cycles - left_cyc >= SysRailLeftRun * SysIntervalCycles) begin
+          break;
+        end
+      end else begin
+        if (left_cyc != 0) begin
+          $display("word back on the rail after %.1f sync intervals off it", sys_intervals(
+              longint'($time) - left_fs));
+        end
+        left_cyc = 0;
+      end
+      if (left_cyc == 0 && u_s.cycles - inside_cyc > 300 * SysIntervalCycles) break;
+      @(negedge clk_s);
+    end
+    if (left_cyc == 0) begin
+      fail("error back inside the range: word stays on the rail");
+      return;
+    end
+    $display("rail left %.1f sync intervals after the error returned, word %h, offset %.1f ps",
+             sys_intervals(left_fs - inside_fs), left_word, left_offset_ps);
+    sys_wait(1, 330 * sys_interval_cycles - (u_s.cycles - left_cyc), got);
     if (!got) fail("error back inside the range: no PHASE_LOCK within 330 intervals");
+    else $display("PHASE_LOCK %.1f sync intervals after the rail was left", sys_intervals(
+        longint'($time) - left_fs));
     sys_status(status);
     if (status[10:9] != 2'b00) fail($sformatf("rail status still set: %h", status));
     sys_check_word_range("saturation");
