@@ -237,6 +237,7 @@ measured while other builds were loading the machine.
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 10 resets (50 in an earlier run, same range) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (`+RESETS=10`) |
 | Arrival error over a phase sweep across the wrap (t2, t4, offset) | | 10.26, 9.58, 8.72 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
+| Exchanges stamped before a slave seconds rollover and published after it | exact, none freed, discarded or timed out | 3 exchanges, exact, offset within 0.03 ps of true time, none lost | 2^10 | 2^14 | `make test TEST=rollover_entry_open SEED=76` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
 | `build_options` on the shipped builds | every build | default, no_port1 and short_ratio pass, no_pps, no_events and minimal not run | | 2^14 | `make options` |
@@ -355,9 +356,10 @@ crossing hazard on a clk reset.
   that the count rises.
 - The cover points `c_rollover_entry_open` (a seconds rollover while an
   exchange entry is open) and `c_dac_rail_high` (the DAC word at its upper
-  rail) are reached only by `rollover_entry_open` and `dac_saturation_high`,
-  which were run alone on the `make coverage-build` bench (hit counts 1 and
-  4,537,795 cycles). Neither has been through `make test` or `make coverage`.
+  rail) are reached only by `rollover_entry_open` and `dac_saturation_high`.
+  Their hit counts (1 and 4,537,795 cycles) come from single runs of earlier
+  versions of the two tests on the `make coverage-build` bench. Neither test
+  has been through `make coverage`.
 - `dac_saturation_high` fails and is listed in `dv/known_issues.list`. The
   word rides the upper rail with the rail status and the integrator as
   specified, and FREQ_LOCK comes on the rail, but a frequency-loop update in
@@ -369,13 +371,6 @@ crossing hazard on a clk reset.
   rail before it waits for the rail to be left. `dac_saturation` waits the
   same way, so a seed with such an update at the lower rail would fail it
   too.
-- The first run of `rollover_entry_open` reached its cover point and checked
-  three exchanges stamped before the slave's second boundary and published
-  after it (exact against the reference model, offsets within 0.03 ps of
-  true time), but failed on its own count check. An entry of a SYNC sent
-  before the steps failed on its epochs after the boundary, because such an
-  entry ends up to 147 us after the steps. The boundary was moved from 120 us
-  to 170 us after the steps, and that version has not been run.
 - Several tests read bench-visible state inside the core (the time base
   value, exchange records, servo status and the active calibration) besides
   the ports and registers.
