@@ -107,10 +107,10 @@ no test yet.
 |              | of minutes under Verilator with timing.    |          | the measured simulation speed.         |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-10        | With the oscillator's pull range equal to  | Medium   | Lock is judged from the measured error | dac_saturation (lower rail),     |
-|              | the start error the DAC word sits on a     |          | alone, integration stops only against  | dac_saturation_high (upper rail, |
-|              | rail, and a rule that declares no lock     |          | the rail, and each rail has its own    | a known issue for its relock     |
-|              | while saturated never gives FREQ_LOCK.     |          | status bit. The reference VCXO model's | window), and unit-servo with     |
-|              |                                            |          | pull range is wider than the start     | rails at a +/-70 ppm start.      |
+|              | the start error the DAC word sits on a     |          | alone, integration stops only against  | dac_saturation_high (upper       |
+|              | rail, and a rule that declares no lock     |          | the rail, and each rail has its own    | rail), and unit-servo with rails |
+|              | while saturated never gives FREQ_LOCK.     |          | status bit. The reference VCXO model's | at a +/-70 ppm start.            |
+|              |                                            |          | pull range is wider than the start     |                                  |
 |              |                                            |          | error, and the saturation case narrows |                                  |
 |              |                                            |          | it.                                    |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+

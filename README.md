@@ -237,6 +237,7 @@ measured while other builds were loading the machine.
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 10 resets (50 in an earlier run, same range) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (`+RESETS=10`) |
 | Arrival error over a phase sweep across the wrap (t2, t4, offset) | | 10.26, 9.58, 8.72 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
+| Relock after the DAC rail, lower / upper rail, error back inside the pull range | 330 sync intervals after the rail is left | 135.0 / 133.0 | 2^10 | 2^14 | `make test TEST=dac_saturation SEED=42`, `dac_saturation_high SEED=75` |
 | Exchanges stamped before a slave seconds rollover and published after it | exact, none freed, discarded or timed out | 3 exchanges, exact, offset within 0.03 ps of true time, none lost | 2^10 | 2^14 | `make test TEST=rollover_entry_open SEED=76` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
@@ -360,17 +361,18 @@ crossing hazard on a clk reset.
   Their hit counts (1 and 4,537,795 cycles) come from single runs of earlier
   versions of the two tests on the `make coverage-build` bench. Neither test
   has been through `make coverage`.
-- `dac_saturation_high` fails and is listed in `dv/known_issues.list`. The
-  word rides the upper rail with the rail status and the integrator as
-  specified, and FREQ_LOCK comes on the rail, but a frequency-loop update in
-  STEP moved the word briefly off the rail before the error was brought
-  back inside the range. The test took that as the rail being left and
-  started its 330-interval relock window 0.5 intervals after FREQ_LOCK.
-  The word left the rail for good 7.5 ms later, and the loop was still
-  settling when the window ended. The test should wait for PHASE and the
-  rail before it waits for the rail to be left. `dac_saturation` waits the
-  same way, so a seed with such an update at the lower rail would fail it
-  too.
+- In both saturation tests (seeds 42 and 75) the last frequency-loop update
+  in STEP, made after the error was brought back inside the pull range,
+  lifted the word off the rail, and the word returned to the rail when PHASE
+  was entered, within 14 us. An earlier version of the tests took that update as the rail
+  being left, and `dac_saturation_high` failed because its 330-interval
+  relock window started 7.5 ms early. The tests now wait for PHASE, count the
+  rail as left only after 16 sync intervals off it, and start the relock
+  window at the first cycle of that run. With seed 75 the word left the
+  upper rail 243.9 intervals after the error was brought back inside the
+  range and PHASE_LOCK followed 133.0 intervals later. With seed 42 the word
+  left the lower rail after 134.7 intervals and PHASE_LOCK followed 135.0
+  intervals later. Both pass in `make test`.
 - Several tests read bench-visible state inside the core (the time base
   value, exchange records, servo status and the active calibration) besides
   the ports and registers.
