@@ -237,7 +237,7 @@ measured while other builds were loading the machine.
 | Delay and offset against the reference model | one LSB | exact on every exchange | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e` |
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 10 resets (50 in an earlier run, same range) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` (`+RESETS=10`) |
 | Arrival error over a phase sweep across the wrap (t2, t4, offset) | | 10.26, 9.58, 8.72 ps worst | 2^10 | 2^14 | `make test TEST=phase_sweep SEED=4` |
-| Relock after the DAC rail, lower / upper rail, error back inside the pull range | 330 sync intervals after the rail is left | 135.0 / 133.0 | 2^10 | 2^14 | `make test TEST=dac_saturation SEED=42`, `dac_saturation_high SEED=75` |
+| Phase lock after the DAC word leaves the lower / upper rail, error back inside the pull range | | 135.0 / 133.0 sync intervals (the test allows 330) | 2^10 | 2^14 | `make test TEST=dac_saturation SEED=42`, `dac_saturation_high SEED=75` |
 | Exchanges stamped before a slave seconds rollover and published after it | exact, none freed, discarded or timed out | 3 exchanges, exact, offset within 0.03 ps of true time, none lost | 2^10 | 2^14 | `make test TEST=rollover_entry_open SEED=76` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
