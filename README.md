@@ -261,7 +261,7 @@ measured while other builds were loading the machine.
 | Exchanges stamped before a slave seconds rollover and published after it | exact, none freed, discarded or timed out | 3 exchanges, exact, offset within 0.03 ps of true time, none lost | 2^10 | 2^14 | `make test TEST=rollover_entry_open SEED=76` |
 | Mixed record from a double marker error does not steer, in PHASE | no step, no DAC load | passes | 2^10 | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17` |
 | APB outcome by start edge around `rst_n` and `presetn` | Interface Specification, section 4.3 | every edge as specified | 2^10 | 2^14 | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn` |
-| `build_options` on the shipped builds | every build | no_pps passes on commit 9c1c7da. default, no_port1 and short_ratio passed on an earlier commit. no_events and minimal not run | 2^14 (short_ratio 2^10) | 2^14 | `make options` (`-O0` builds) |
+| `build_options` on the shipped builds | every build | 6 of 6 pass (default, no_port1, no_pps, no_events, minimal, short_ratio), 97 to 127 s build and 25 to 39 s test each | 2^14 (short_ratio 2^10) | 2^14 | `make options` |
 | Bench speed, two nodes, tasks inlined | | 12,000 local-clock cycles/s unloaded, 3,131 at a load average of 18, 8,827 at a load average of about 7 beside the bench with called tasks | 2^10 | | `make speed` |
 | Bench speed, two nodes, tasks called | | 9,428 local-clock cycles/s at a load average of about 7 beside the inlined bench (same output), 4,323 at a load average of 12 to 14 | 2^10 | | `make speed` |
 | Clean bench build, ccache off, `DV_JOBS=3`, tasks inlined | | 31 min 56 s in all (verilation 4 min 49 s at a load average of 1 to 14, C++ compile 27 min 7 s at about 13), peak 1.77 GB | 2^10 | | `make dv-build` |
@@ -282,18 +282,21 @@ measured while other builds were loading the machine.
 | Synthesized netlist in a top-level test | passes | not run, the bench build does not finish (see the known issues) | 2^14 | 2^14 | `make gl-test` |
 | Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | | | `make model` |
 
-The following table lists the units laid out by `make pnr`. The exchange
-table and the register file were laid out with the committed SDC. The other
-units were laid out while the virtual clocks still carried their latency as
-network latency, which clock-tree synthesis dropped. Their figures below come
-from `make pnr-signoff` on those layouts with the 200 ps source latency,
-and their unrouted nets and router violations from those layouts' own runs.
-They were not laid out again.
+The following table lists the units laid out by `make pnr`. The merger and
+the exchange table were laid out with the committed SDC, the merger on the
+current RTL and the table before its held DELAY_REQ fix. The other units
+were laid out while the virtual clocks still carried their latency as
+network latency, which clock-tree synthesis dropped. Their figures below
+come from `make pnr-signoff` on those layouts with the 200 ps source
+latency, and their unrouted nets and router violations from those layouts'
+own runs. The DDMTD detector and the framer were laid out before the
+handshake restart and, for the detector, before its reset was sampled as
+data. No other unit's RTL has changed since its layout.
 
 | Unit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
 | `wtt_pps_event` | 1,654 | 0 | 0 | +984.2 | +58.1 | +1161.2 | +10.1 |
-| `wtt_merger` | 5,790 | 0 | 0 | +404.1 | +64.2 | +388.8 | +14.5 |
+| `wtt_merger` | 5,594 | 0 | 0 | +450.8 | +62.8 | +406.3 | +14.2 |
 | `wtt_timebase` | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
 | `wtt_framer` | 7,345 | 0 | 0 | +847.8 | +59.8 | +1100.0 | +11.6 |
 | `wtt_xchg_arith` | 15,819 | 0 | 0 | +141.8 | +84.0 | +1039.7 | +38.3 |
@@ -301,7 +304,7 @@ They were not laid out again.
 | `wtt_ddmtd` | 14,979 | 0 | 0 | +788.8 | +55.8 | +1153.6 | +17.4 |
 | `wtt_servo` | 16,431 | 0 | 0 | +156.4 | +81.0 | +968.4 | +36.4 |
 | `wtt_xchg_slave` | 11,713 | 0 | 0 | +19.0 | +82.7 | +605.7 | +37.1 |
-| `wtt_regs` | third attempt not finished, see the known issues | | | | | | |
+| `wtt_regs` | third attempt stopped in detailed routing, see the known issues | | | | | | |
 
 ## Release
 
@@ -362,8 +365,11 @@ has not passed, and the steady-state figure at the full ratio.
   launch at 0 ps while the unit's five-level clock tree reaches its flops
   after 300 to 345 ps at WC. With the latency given as source latency, the
   third attempt passed clock-tree synthesis with 444 hold buffers (worst
-  hold slack +0.02 ps there), but its routing has not completed, so the
-  register file has no signed-off figure yet. The exchange
+  hold slack +0.02 ps there) and global routing with no setup violation,
+  but it was stopped in detailed routing, at 13.4 GB in its first
+  optimization pass with 11,203 violations left, when its working time
+  ended. It was laid out before the handshake restart, so the register file
+  has no signed-off figure on any RTL. The exchange
   table (`wtt_xchg_slave`) meets every check on its second attempt, after
   its entry timers were taken off the asynchronous reset. Its worst setup
   path at WC is not that reset, which has over 1 ns of slack, but the
@@ -393,11 +399,6 @@ has not passed, and the steady-state figure at the full ratio.
   checked at S = 15 instead, because it needs at least 16 records, which at
   S = 24 is over 2.7 x 10^8 cycles, or about 6 to 25 hours at the bench
   speeds that `make speed` measured. Phase lock at S = 24 has not been run.
-- `make options` has not run on every build of one commit. With `-O0`
-  builds, no_pps passed on commit 9c1c7da (build 686 s, test 567 s), and
-  default, no_port1 and short_ratio passed on an earlier commit. The
-  no_events and minimal builds have not run for lack of machine time and
-  are covered by lint and elaboration only.
 - The worst clk setup paths before placement end in the exchange
   arithmetic's serial multiplier (partial product from the column counter,
   +334.4 ps) and in the slave table from the exchange engine's registered
