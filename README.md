@@ -308,9 +308,16 @@ data. No other unit's RTL has changed since its layout.
 
 ## Release
 
-This is not yet release 1.0. The items of the known-issues list below that
-block it are the units not yet laid out or failing, the gate-level test that
-has not passed, and the steady-state figure at the full ratio.
+This is not yet release 1.0, because the known-issues list below still
+holds a data corruption case. Two bit errors in one marker character can
+give a published exchange record that mixes two exchanges (Interface
+Specification, section 11.5). The servo is protected from it, but the record
+that software reads is wrong. A stale DELAY_REQ can likewise pair two
+markers in one record, though only outside the operating conditions of
+section 11.2. The other misses listed below (the register file's layout,
+units laid out on earlier RTL, the gate-level test and phase lock at the
+longest sync interval) are stated with their best figures and do not by
+themselves hold the release back.
 
 ## Known issues
 
@@ -417,7 +424,9 @@ has not passed, and the steady-state figure at the full ratio.
   DELAY_RESP is stored as its t4 and the record pairs two different markers.
   This needs a SYNC number repeated within about one round trip. After a
   master reset, its quiet period of twice XCHG_TIMEOUT keeps the numbers
-  apart when XCHG_TIMEOUT exceeds the round trip. No test or proof covers
+  apart when XCHG_TIMEOUT exceeds the round trip and the slave's
+  XCHG_TIMEOUT is not above the master's, which are the operating conditions
+  of the Interface Specification, section 11.2. No test or proof covers
   the case. A held DELAY_REQ n taken while a new entry n holds t2 is
   counted as that entry's own, which the exchange-table proof checks
   (`one_request` and `held_request` in `make formal`), but no test of the
