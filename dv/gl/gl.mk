@@ -62,9 +62,10 @@ GL_VL_BIN   := $(GL_VL_DIR)/Vwtt_tb_top
 GL_RENAMED  := $(GL_OUT)/wtt_core_netlist.v
 GL_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GL_LIBS     := $(wildcard $(GL_LIB_DIR)/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
-GL_SEQ_LIB  := $(filter %_SEQ_RVT_TT_nldm_220123.lib,$(GL_LIBS))
-GL_FLAT     := $(GL_OUT)/wtt_core_flat.v
-GL_FLOP     := $(GL_DIR)/wtt_gl_dffasrhqn.sv
+GL_COMB_LIB := $(filter-out %_SEQ_RVT_TT_nldm_220123.lib,$(GL_LIBS))
+GL_MODELS   := $(GL_OUT)/wtt_gl_cells.v
+GL_FLOPS    := $(GL_DIR)/wtt_gl_dffasrhqn.sv $(GL_DIR)/wtt_gl_dffhq.sv
+GL_VLT      := $(GL_DIR)/wtt_gl.vlt
 
 GL_VFLAGS := --binary --timing --timescale 1fs/1fs -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module wtt_tb_top \
@@ -77,28 +78,23 @@ $(GL_RENAMED): $(GL_NETLIST) | gl-check-inputs
 	sed 's/^module wtt_core *(/module wtt_core_netlist(/' $(GL_NETLIST) > $@
 	@grep -q "^module wtt_core_netlist(" $@ || { echo "gl: rename of the netlist top failed" >&2; exit 1; }
 
-# Verilator takes the netlist with its combinational cells flattened onto
-# the functions of the TT Liberty files, and its units kept. With the Verilog
-# cell models, whose timing-check logic surrounds each of the 25,000 flops,
-# verilation ran past 6 GB. The flops stay cell instances with a model of
-# their own, because their Liberty function gives every flop its own set and
-# reset nets and so its own trigger in Verilator.
-$(GL_FLAT): $(GL_RENAMED) $(GL_LIBS) | gl-check-inputs
-	@test $(words $(GL_LIBS)) -eq 5 || { echo "gl: expected 5 RVT TT Liberty files in $(GL_LIB_DIR)" >&2; exit 1; }
-	@test $(words $(GL_SEQ_LIB)) -eq 1 || { echo "gl: no sequential RVT TT Liberty file in $(GL_LIB_DIR)" >&2; exit 1; }
+# Combinational cells are modelled by their TT Liberty functions. The Verilog
+# cell models wrap every flop in timing-check logic, which took verilation
+# past 6 GB. The two flop types of the netlist have models of their own, and
+# any other sequential cell is missing and fails the build.
+$(GL_MODELS): $(GL_LIBS) | gl-check-inputs
+	@test $(words $(GL_COMB_LIB)) -eq 4 || { echo "gl: expected 4 combinational RVT TT Liberty files in $(GL_LIB_DIR)" >&2; exit 1; }
 	@mkdir -p $(GL_OUT)
-	TMPDIR=/tmp yosys -q -l $(GL_OUT)/flatten.log -p "read_liberty -ignore_miss_func $(filter-out $(GL_SEQ_LIB),$(GL_LIBS)); \
-	  read_liberty -lib $(GL_SEQ_LIB); read_verilog $(GL_RENAMED); hierarchy -check -top wtt_core_netlist; \
-	  setattr -mod -set keep_hierarchy 1 wtt_*; flatten; opt_clean -purge; \
-	  select -assert-none t:*_ASAP7_75t_R t:DFFASRHQNx1_ASAP7_75t_R %d; write_verilog -noattr $@"
+	TMPDIR=/tmp yosys -q -l $(GL_OUT)/cells.log -p "read_liberty -ignore_miss_func $(GL_COMB_LIB); write_verilog -noattr $@"
+	@grep -q "^module NAND2x1_ASAP7_75t_R(" $@ || { echo "gl: no cell models in $@" >&2; exit 1; }
 
 gl-build: $(GL_VL_BIN)
 
-$(GL_VL_BIN): $(GL_FLAT) $(GL_FLOP) $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) $(DV_INCS)
+$(GL_VL_BIN): $(GL_VLT) $(GL_MODELS) $(GL_FLOPS) $(GL_RENAMED) $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) $(DV_INCS)
 	@mkdir -p $(GL_VL_DIR)
 	@start=$$(date +%s); \
-	/usr/bin/time -v verilator $(GL_VFLAGS) -Mdir $(GL_VL_DIR) rtl/wtt_pkg.sv $(GL_FLAT) $(GL_FLOP) \
-	  $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) > $(GL_VL_DIR)/build.log 2>&1 \
+	/usr/bin/time -v verilator $(GL_VFLAGS) -Mdir $(GL_VL_DIR) $(GL_VLT) rtl/wtt_pkg.sv $(GL_MODELS) $(GL_FLOPS) \
+	  $(GL_RENAMED) $(GL_DIR)/wtt_gl_core.sv $(DV_SRCS) > $(GL_VL_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GL_VL_DIR)/build.log; exit 1; }; \
 	echo "gl-build: $$(( $$(date +%s) - start )) s, peak $$(awk '/Maximum resident/ {print $$6}' $(GL_VL_DIR)/build.log) kB"
 

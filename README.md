@@ -162,6 +162,20 @@ warning is waived for the bench files in `dv/tb/wtt_tb.vlt`. Note that a
 called task writes its output arguments through a reference while it runs
 rather than copying them out at its end.
 
+The gate-level bench (`make gl-build`, `make gl-test`) puts the synthesized
+netlist of the default build into both nodes, under a shell named
+`wtt_core`. The combinational cells are modelled by their TT Liberty
+functions and the two flop types by small models in `dv/gl/`. The netlist
+and its units are kept as modules of their own (`dv/gl/wtt_gl.vlt`), so
+each unit becomes one C++ class shared by both nodes, with its cells
+inlined. With everything inlined into the bench, every net carried its whole
+hierarchical name and each node had its own copy of the logic. That build
+wrote 692 MB of C++, of which the compiler managed 3 files in 4 minutes. It
+now writes 103 MB. Keeping every cell as a class of its own was tried on the
+netlist alone and was stopped after 12 minutes of verilation at 3.9 GB,
+before any C++ had been written. The cell models carry no delays or timing
+checks, so the test checks the netlist's function and not its timing.
+
 `make steady-full` runs the steady-state measurement at the full ratio
 (`LOG2N=14`) and the default sync interval of 2^17 cycles. The number of
 exchanges (`STEADY_FULL_EXCHANGES`) is chosen to fit about two hours at the
@@ -274,8 +288,9 @@ measured while other builds were loading the machine.
 | Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +334.4, +1149.3, +1098.7, +3566.8 ps on the RTL of commit 9c1c7da, synthesis in 436 s | | | `make synth` |
 | Cells after synthesis, default build | | 140,492 on the RTL of commit 9c1c7da | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
-| Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed on the netlist of commit 9c1c7da, in 2,581 s of Icarus at 2.0 GB | 2^14 | | `make gl-xcheck` |
-| Synthesized netlist in a top-level test | passes | not run, the bench build does not finish (see the known issues) | 2^14 | 2^14 | `make gl-test` |
+| Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed on the netlist of commit 79b5de0, in 1,425 s of Icarus at 2.0 GB | 2^14 | | `make gl-xcheck` |
+| Synthesized netlist in both nodes, `build_options` seed 36 | passes | passes on the netlist of commit 79b5de0: 15 records, all exact, worst offset error 12.47 ps against true time, 380,929 cycles per node in 401 s and in 312 s in two runs (950 to 1,220 cycles/s) at 28 MB | 2^14 | 2^14 | `make gl-test` |
+| Gate-level bench build, three compile jobs | | 732 s in all (`-O1` compile 237 s), 103 MB of C++ in 615 files, peak 4.6 GB in verilation, at a load average of 12 to 13 | 2^14 | | `make gl-build GL_JOBS=3` |
 | Protocol models: message / table states and run time | five minutes each | 10,197,664 in 198 s / 519,664 in 120 s | | | `make model` |
 
 The following table lists the units laid out by `make pnr`. The exchange
@@ -302,8 +317,8 @@ layouts' own runs. They were not laid out again.
 ## Release
 
 This is not yet release 1.0. The items of the known-issues list below that
-block it are the units not yet laid out or failing, the gate-level test that
-has not passed, and the steady-state figure at the full ratio.
+block it are the units not yet laid out or failing and the steady-state
+figure at the full ratio.
 
 ## Known issues
 
@@ -369,20 +384,6 @@ has not passed, and the steady-state figure at the full ratio.
   count outputs inside the table would give it a whole cycle. The exchange
   engine's own top (role decode, request arbitration and counters) is timed
   only in `make synth`.
-- `make gl-test` has not passed, because no build of its bench finished.
-  Earlier builds in Verilator were stopped by the machine's memory limit
-  (24 GB shared with other builds). Two measured builds on the netlist of
-  commit 9c1c7da (`GL_JOBS=2`, `-O1`) show that memory is not the limit.
-  With every cell flattened onto its Liberty function, Verilator held
-  4.56 GB through the whole build and the build peaked at 8.2 GB with two
-  compile jobs. Verilation took 25 minutes and wrote 694 MB of C++ in 572
-  files. With the flops kept as cells with a model of their own (the
-  Liberty function gave each of the 24,691 flops its own set and reset
-  nets), Verilator peaked at 3.95 GB and took about 15 minutes, but the C++
-  was again 692 MB in 598 files, most of it the netlist's logic in the
-  settle, active and NBA regions. Both compiles managed 3 files in about 4
-  minutes, so a build would take hours, and both were stopped. The cause of
-  the C++ size has not been traced.
 - Lock at the longest sync interval (design review DR-3) is tested only in
   part. `lock_long_interval` checks frequency lock at S = 24, where no SYNC
   can be sent before it, and the wait in STEP that follows. Phase lock is
