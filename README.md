@@ -175,6 +175,8 @@ now writes 103 MB. Keeping every cell as a class of its own was tried on the
 netlist alone and was stopped after 12 minutes of verilation at 3.9 GB,
 before any C++ had been written. The cell models carry no delays or timing
 checks, so the test checks the netlist's function and not its timing.
+With one XOR2 cell of the exchange arithmetic changed to an XNOR2 in a copy
+of the netlist, the same test fails (no record exact, 68 errors).
 
 `make steady-full` runs the steady-state measurement at the full ratio
 (`LOG2N=14`) and the default sync interval of 2^17 cycles. The number of
