@@ -291,8 +291,8 @@ measured while other builds were loading the machine.
 | Schema bench build, two compile jobs, load average 14 to 19 | | 2,146 s (verilation 270 s) | 2^10 | | `make mutants` |
 | Mutant proofs on the unit alone (M05, M29 and M27; M01 and M02) | | equivalent in 8, 5 and 1,208 s; undecided in 346 and 403 s, waived | | | `make mutants MUTANTS=M05,M29,M27,M01,M02` |
 | Per-landing CI on a clean clone, eight cores | 30 min | not measured in full: a run of an earlier version of the script, loaded by layout runs, gave the coverage verdict after 93 min and the steady-state verdict after 122 min | | | `bash .ci/run` |
-| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +334.4, +1149.3, +1098.7, +3566.8 ps on the RTL of commit 9c1c7da, synthesis in 436 s | | | `make synth` |
-| Cells after synthesis, default build | | 140,492 on the RTL of commit 9c1c7da | | | `make synth` |
+| Worst setup slack, slow corner, before placement (clk, rx_clk, dmtd_clk, pclk) | 0 ps or more | +306.2, +1149.3, +1098.7, +3558.2 ps on the RTL of commit 79b5de0, synthesis in 369 s | | | `make synth` |
+| Cells after synthesis, default build | | 141,084 on the RTL of commit 79b5de0 | | | `make synth` |
 | Layout per unit, routed nets, router violations, worst setup and hold slack at WC and BC | all routed, none, 0 ps or more | see the table below | | | `make pnr` |
 | Synthesized netlist from unknown state: outputs known after reset | every output | 43 passed, 0 failed on the netlist of commit 79b5de0, in 1,425 s of Icarus at 2.0 GB | 2^14 | | `make gl-xcheck` |
 | Synthesized netlist in both nodes, `build_options` seed 36 | passes | passes on the netlist of commit 79b5de0: 15 records, all exact, worst offset error 12.47 ps against true time, 380,929 cycles per node in 401 s and in 312 s in two runs (950 to 1,220 cycles/s) at 28 MB | 2^14 | 2^14 | `make gl-test` |
@@ -409,10 +409,9 @@ themselves hold the release back.
   checked at S = 15 instead, because it needs at least 16 records, which at
   S = 24 is over 2.7 x 10^8 cycles, or about 6 to 25 hours at the bench
   speeds that `make speed` measured. Phase lock at S = 24 has not been run.
-- The worst clk setup paths before placement end in the exchange
-  arithmetic's serial multiplier (partial product from the column counter,
-  +334.4 ps) and in the slave table from the exchange engine's registered
-  slave-port decode (+350.8 ps).
+- The worst clk setup path before placement runs from the exchange
+  engine's registered slave-port decode into the exchange counters and the
+  slave table, at +306.2 ps (`make synth` on commit 79b5de0).
 - The handshake restart after a reset of one side relies on the
   destination changing one level at a time and on the source acting only
   on two agreeing samples. Metastability is modeled neither in simulation
