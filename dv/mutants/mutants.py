@@ -424,8 +424,12 @@ def prove(top, dest, limit):
     work = dest / "build" / "equiv"
     work.mkdir(parents=True, exist_ok=True)
     sources = (REPO / "rtl" / "wtt.f").read_text().split()
-    gold = " ".join(str(REPO / name) for name in sources)
-    gate = " ".join(str(dest / name) for name in sources)
+    # A proof top that is not a unit of the RTL is a wrapper in formal/ that
+    # models the unit's environment. It is read unchanged into both sides.
+    harness = REPO / "formal" / f"{top}.sv"
+    extra = f" {harness}" if harness.exists() else ""
+    gold = " ".join(str(REPO / name) for name in sources) + extra
+    gate = " ".join(str(dest / name) for name in sources) + extra
     env = dict(os.environ, TMPDIR="/tmp")
     (work / "miter.ys").write_text(MITER_SCRIPT.format(gold=gold, gate=gate, top=top))
     code, _ = call(["yosys", "-q", "-l", "miter.log", "miter.ys"], work, env, limit)
