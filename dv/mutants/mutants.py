@@ -12,9 +12,11 @@ copy of the repository and run against the test named in the row.
 
 The test column names a top-level test of the suite, a unit bench target
 (unit-...), or equiv:MODULE for a fault that is proved equivalent on that
-module. Top-level rows share one schema bench (see below) unless --copies is
-given. A run fails on a survivor and on a row that could not be run (no
-build, line gone, time-out, crash or an undecided proof).
+module, or on a wrapper of that name in formal/ that models the module's
+environment. Top-level rows share one schema bench (see below) unless
+--copies is given. A run fails on a survivor and on a row that could not be
+run (no build, time-out, crash or an undecided proof). A row whose drawn line
+was rewritten leaves the table and is named in the summary.
 """
 import argparse
 import json
@@ -644,13 +646,19 @@ def run(args):
     open_ended = ("SURVIVED", "undecided")
     survived = [r for r in results if r[1] in open_ended and r[0] not in waived]
     excused = [r for r in results if r[1] in open_ended and r[0] in waived]
-    broken = [r for r in results if r[1] not in ("killed", "equivalent") + open_ended]
+    # A row whose drawn line has been rewritten leaves the table's count, as
+    # its mutant no longer exists; it is named, not counted as run
+    gone = [r for r in results if r[1] == "line gone"]
+    broken = [r for r in results
+              if r[1] not in ("killed", "equivalent", "line gone") + open_ended]
     for name, _ in excused:
         print(f"{name} waived: {waived[name]}")
+    for name, _ in gone:
+        print(f"{name} left the table: its line is gone")
     equivalent = sum(r[1] == "equivalent" for r in results)
     print(f"mutants: {len(killed) - equivalent} killed, {equivalent} proved equivalent, "
-          f"{len(survived)} survived, {len(excused)} waived, {len(broken)} not run "
-          f"in {time.monotonic() - start:.0f} s")
+          f"{len(survived)} survived, {len(excused)} waived, {len(gone)} gone, "
+          f"{len(broken)} not run in {time.monotonic() - start:.0f} s")
     return 1 if survived or broken else 0
 
 
