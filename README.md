@@ -443,12 +443,11 @@ themselves hold the release back.
 - With the phase-loop gains for 2^14, a first PHASE entry on an offset of a
   few ns can move the frequency past the unlock threshold, so the servo
   falls back to FREQ once before it locks.
-- The cover points `c_rollover_entry_open` (a seconds rollover while an
-  exchange entry is open) and `c_dac_rail_high` (the DAC word at its upper
-  rail) are reached only by `rollover_entry_open` and `dac_saturation_high`.
-  Their hit counts (1 and 4,537,795 cycles) come from single runs of earlier
-  versions of the two tests on the `make coverage-build` bench. Neither test
-  has been through `make coverage`.
+- The cover point `c_dac_rail_high` (the DAC word at its upper rail) is
+  reached only by `dac_saturation_high`. Its fixed version passed alone on
+  the `make coverage-build` bench but has not been through a
+  `make coverage` run, so the figure in the results still counts 11 of 12.
+  `c_rollover_entry_open` was hit once in the CI check run.
 - In both saturation tests (seeds 42 and 75) the last frequency-loop update
   in STEP, made after the error was brought back inside the pull range,
   lifted the word off the rail, and the word returned to the rail when PHASE
