@@ -285,8 +285,8 @@ measured while other builds were loading the machine.
 | Line / branch coverage of the RTL | 90 % / 90 % | 97.7 % / 96.2 %, test-plan cover points 11 of 12 (`c_dac_rail_high` missed, because the earlier version of its test failed and failing runs are not merged) | 2^10 | 2^14 | `make coverage` |
 | Formal proofs (crossing, event FIFO, exchange table, master queue, tx framer, time base) | | 13 of 13 tasks pass: 6 of 6 unbounded, the crossing's two round waits to depth 50 only, every cover reached | | | `make formal` |
 | Suite of `dv/tests.list` on the coverage build | every test passes | 56 passed, 3 failed, each listed in `dv/known_issues.list` at the time (`xchg_same_cycle_stamp_followup`, the earlier `dac_saturation_high` and `regs_read_clear`, both changed since and passing alone) | 2^10 | 2^14 | `make coverage` |
-| Mutants, all 30 rows | every one killed, proved equivalent or waived (two at most) | CI check run: 20 killed, 2 proved equivalent (M05, M29), 2 undecided and waived (M01, M02), 2 lines gone (M15, M22), 4 not run (M27 time-out, M18, M21, M26 on a test that failed alone); those four since then as in the next rows | 2^10 | 2^14 | `make mutants` |
-| Top-level mutant rows on the schema bench (13 rows) | | CI check run: M03, M04, M06, M07, M09, M10, M11, M16, M17, M25 killed in 0 to 20 s each, M18, M21, M26 not run | 2^10 | 2^14 | `make mutants` |
+| Mutants, all 30 rows | every one killed, proved equivalent or waived (two at most) | 23 killed, 3 proved equivalent (M05, M27, M29), 2 undecided and waived (M01, M02), 2 lines gone (M15, M22), from the CI check run and the reruns of M27, M18, M21 and M26 in the next rows | 2^10 | 2^14 | `make mutants` |
+| Top-level mutant rows on the schema bench (13 rows) | | CI check run: M03, M04, M06, M07, M09, M10, M11, M16, M17, M25 killed in 0 to 20 s each. After the `regs_read_clear` change: M03, M04, M18, M21, M26 killed, 75 s with the schema build | 2^10 | 2^14 | `make mutants MUTANTS=M03,M04,M18,M21,M26` |
 | Unit-bench mutant rows (10 rows) | | 10 killed, 7 to 143 s each including the unit bench build, 309 s one at a time | 2^10 | 2^14 | `make mutants MUTANTS=M08,M12,M13,M14,M19,M20,M23,M24,M28,M30` |
 | Schema bench build | | 2,146 s with two compile jobs at a load average of 14 to 19 and inlined tasks | 2^10 | | `make mutants` |
 | Mutant proofs (M05, M29, M27; M01 and M02) | | equivalent in 7, 4 and 12 s (M27 on the master with its role register); undecided in 471 and 418 s, waived | | | `make mutants MUTANTS=M05,M29,M27,M01,M02` |
@@ -381,9 +381,9 @@ themselves hold the release back.
 - The CI check run also failed M18, M21 and M26, because their test
   `regs_read_clear` failed without a mutant on the schema bench (its
   link-down check, see below). The test now clears the counters after
-  link-up, passed with seeds 72 and 81 to 85, and the three rows were run
-  again on it (see the results). The full `.ci/run` has not been run again
-  after these two changes.
+  link-up and passed with seeds 72 and 81 to 85, and the three rows were
+  killed by it. The full `.ci/run` has not been run again after these
+  changes.
 - Mutants that only change a reset value are shown equivalent with a Yosys
   miter of the unit and ABC's `dprove`, not with eqy or mcy as the
   requirements name, because eqy's partitioned check fails on the mutated
