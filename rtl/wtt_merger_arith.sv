@@ -14,7 +14,7 @@ module wtt_merger_arith
     input  logic signed   [ PhaseWidth:0] merger_arith_phase,
     input  logic                          merger_arith_coarse,
     input  wtt_kind_e                     merger_arith_kind,
-    input  logic          [         15:0] merger_arith_seq,
+    input  wtt_marker_seq_t               merger_arith_seq,
     input  logic signed   [CorrWidth-1:0] merger_arith_corr,
     output logic                          merger_xchg_stamp_valid,
     output wtt_rx_stamp_t                 merger_xchg_stamp
@@ -39,7 +39,7 @@ module wtt_merger_arith
 
   typedef struct packed {
     wtt_kind_e             kind;
-    logic [15:0]           seq;
+    wtt_marker_seq_t       seq;
     logic                  coarse;
     logic [EpochWidth-1:0] epoch;
     logic [SecWidth-1:0]   sec;

@@ -107,6 +107,20 @@ package wtt_pkg;
   localparam logic [7:0] TypeMsgCrc = 8'hE7;
   localparam logic [7:0] TypeMsgData = 8'hE8;  // E8 to ED, data word index 0 to 5
 
+  // Markers carry the low bits of the sequence number and a check character
+  // over type and number. The key differs from both marker types, so the
+  // check of type t and number a never equals a.
+  localparam int unsigned SeqWidth = 16;
+  localparam int unsigned MarkerSeqWidth = 8;
+  localparam logic [7:0] MarkerCheckKey = 8'h5A;
+
+  typedef logic [SeqWidth-1:0] wtt_seq_t;
+  typedef logic [MarkerSeqWidth-1:0] wtt_marker_seq_t;
+
+  function automatic logic [7:0] wtt_marker_check(input logic [7:0] code, input wtt_marker_seq_t seq);
+    return code ^ seq ^ MarkerCheckKey;
+  endfunction
+
   // Receive timing event leaves the framer this many rx cycles after the
   // edge that sampled the marker's K28.5
   localparam int unsigned RxEventLatency = 6;
@@ -135,7 +149,7 @@ package wtt_pkg;
   // Exchange engine to framer: one marker or one whole message
   typedef struct packed {
     wtt_kind_e             kind;
-    logic [15:0]           seq;
+    wtt_seq_t              seq;    // markers send the low bits
     logic [EpochWidth-1:0] epoch;
     logic [7:0]            flags;
     wtt_time_t             value;
@@ -143,9 +157,9 @@ package wtt_pkg;
 
   // Framer to exchange engine: transmit timestamp of a sent marker
   typedef struct packed {
-    wtt_kind_e   kind;
-    logic [15:0] seq;
-    wtt_stamp_t  stamp;
+    wtt_kind_e       kind;
+    wtt_marker_seq_t seq;
+    wtt_stamp_t      stamp;
   } wtt_tx_stamp_t;
 
   // Framer to merger: descriptor of one received marker, held stable
@@ -153,7 +167,7 @@ package wtt_pkg;
   localparam int unsigned CorrWidth = 18;
   typedef struct packed {
     wtt_kind_e            kind;
-    logic [15:0]          seq;
+    wtt_marker_seq_t      seq;
     logic                 lane;
     logic [4:0]           bitslip;
     logic signed [CorrWidth-1:0] corr;  // lane x 61440 - bitslip x 6144
@@ -161,16 +175,16 @@ package wtt_pkg;
 
   // Merger to exchange engine: receive timestamp of a marker
   typedef struct packed {
-    wtt_kind_e   kind;
-    logic [15:0] seq;
-    logic        coarse;
-    wtt_stamp_t  stamp;
+    wtt_kind_e       kind;
+    wtt_marker_seq_t seq;
+    logic            coarse;
+    wtt_stamp_t      stamp;
   } wtt_rx_stamp_t;
 
   // Framer to exchange engine: checked message
   typedef struct packed {
     wtt_kind_e             kind;
-    logic [15:0]           seq;
+    wtt_seq_t              seq;
     logic [EpochWidth-1:0] epoch;
     logic [7:0]            flags;
     wtt_time_t             value;
@@ -178,7 +192,7 @@ package wtt_pkg;
 
   // Exchange engine to servo and registers: one completed exchange
   typedef struct packed {
-    logic [15:0]           seq;
+    wtt_seq_t              seq;           // of the FOLLOW_UP
     logic [EpochWidth-1:0] local_epoch;
     logic                  coarse;        // any of t1 to t4 coarse
     logic                  offset_wide;   // offset outside the 64-bit range
@@ -224,18 +238,19 @@ package wtt_pkg;
 
   // Per-port count pulses toward the counters of the register file
   typedef struct packed {
-    logic link_down;     // link lost
-    logic code_error;    // marker or message word dropped for a code error
-    logic msg_bad;       // message dropped: CRC, index or length
-    logic event_drop;    // timing event dropped at the crossing
-    logic unknown_seq;   // message for an unknown sequence number
-    logic timeout;       // exchange entry timed out
-    logic epoch_bad;     // complete entry whose epochs do not match
-    logic rtt_bad;       // round trip negative or above the maximum
-    logic slot_reuse;    // entry claimed by a newer sequence number
-    logic freed;         // freed by a step, link loss or role change, or old SYNC stamp
-    logic resp_drop;     // master response queue full
-    logic exchange_ok;   // exchange completed
+    logic marker_refused; // marker without code error refused by its check or context
+    logic link_down;      // link lost
+    logic code_error;     // core word dropped for a code error of its own
+    logic msg_bad;        // message dropped: CRC, index or length
+    logic event_drop;     // timing event dropped at the crossing
+    logic unknown_seq;    // message for an unknown sequence number
+    logic timeout;        // exchange entry timed out
+    logic epoch_bad;      // complete entry whose epochs do not match
+    logic rtt_bad;        // round trip negative or above the maximum
+    logic slot_reuse;     // entry claimed by a newer sequence number
+    logic freed;          // freed by a step, link loss or role change, or old SYNC stamp
+    logic resp_drop;      // master response queue full
+    logic exchange_ok;    // exchange completed
   } wtt_port_count_t;
 
   localparam int unsigned PortCountWidth = $bits(wtt_port_count_t);

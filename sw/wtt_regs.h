@@ -187,18 +187,19 @@
 #define WTT_COUNT(p, j)         (0x180u + 0x40u * (p) + 4u * (j))
 
 enum wtt_count_index {
-  WTT_COUNT_EXCHANGE_OK = 0,
-  WTT_COUNT_RESP_DROP   = 1,
-  WTT_COUNT_FREED       = 2,
-  WTT_COUNT_SLOT_REUSE  = 3,
-  WTT_COUNT_RTT_BAD     = 4,
-  WTT_COUNT_EPOCH_BAD   = 5,
-  WTT_COUNT_TIMEOUT     = 6,
-  WTT_COUNT_UNKNOWN_SEQ = 7,
-  WTT_COUNT_EVENT_DROP  = 8,
-  WTT_COUNT_MSG_BAD     = 9,
-  WTT_COUNT_CODE_ERROR  = 10,
-  WTT_COUNT_LINK_DOWN   = 11
+  WTT_COUNT_EXCHANGE_OK    = 0,
+  WTT_COUNT_RESP_DROP      = 1,
+  WTT_COUNT_FREED          = 2,
+  WTT_COUNT_SLOT_REUSE     = 3,
+  WTT_COUNT_RTT_BAD        = 4,
+  WTT_COUNT_EPOCH_BAD      = 5,
+  WTT_COUNT_TIMEOUT        = 6,
+  WTT_COUNT_UNKNOWN_SEQ    = 7,
+  WTT_COUNT_EVENT_DROP     = 8,
+  WTT_COUNT_MSG_BAD        = 9,
+  WTT_COUNT_CODE_ERROR     = 10,
+  WTT_COUNT_LINK_DOWN      = 11,
+  WTT_COUNT_MARKER_REFUSED = 12
 };
 
 /* ---------------------------------------------------------------------------
