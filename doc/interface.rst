@@ -1545,7 +1545,7 @@ table. It then changes nothing and has no read side effect.
 Case  Access
 ====  ========================================================================================
 1     An access refused by the clk reset, as section 4.3 defines
-2     An unmapped offset, including the gaps inside blocks and counter index j of 12 and above
+2     An unmapped offset, including the gaps inside blocks and counter index j of 13 and above
 3     A write with ``pstrb`` other than 4'b1111 (partial writes are not supported)
 4     A write to a read-only register
 5     A ROLES write with both fields SLAVE or any field 3
@@ -1738,28 +1738,29 @@ A done answer sets last_done, and a refusal sets last_refused.
 15.4 Counters
 -------------
 
-Each port has twelve 32-bit counters that saturate at 0xFFFFFFFF. Counter j
+Each port has thirteen 32-bit counters that saturate at 0xFFFFFFFF. Counter j
 of port p is at 0x180 + 0x40 x p + 4 x j and counts one per clk cycle in
 which its source is high. A write of any value clears it, and a count in
 the same cycle as the clearing write leaves the value 1. The following
 table lists the counters.
 
-==  ===========  ============================================================================================================
-j   Name         Counts
-==  ===========  ============================================================================================================
-0   exchange_ok  Records published, including records of an old local epoch
-1   resp_drop    Master: DELAY_REQ stamps dropped at a full queue, responses dropped when the port stops
-2   freed        Entries freed by a step, a link loss or a role change, and SYNC stamps of an old epoch
-3   slot_reuse   Open entries replaced by a newer sequence number
-4   rtt_bad      Computed exchanges discarded by the round-trip check
-5   epoch_bad    Complete entries whose epochs do not match
-6   timeout      Entries timed out
-7   unknown_seq  Stamps or messages not taken (section 11.3), DELAY_REQs before a master's first SYNC or on a non-master port
-8   event_drop   Timing events dropped at the crossing
-9   msg_bad      Messages dropped for CRC, index or length
-10  code_error   Markers or message words dropped for a code error
-11  link_down    Link losses
-==  ===========  ============================================================================================================
+==  ==============  ============================================================================================================
+j   Name            Counts
+==  ==============  ============================================================================================================
+0   exchange_ok     Records published, including records of an old local epoch
+1   resp_drop       Master: DELAY_REQ stamps dropped at a full queue, responses dropped when the port stops
+2   freed           Entries freed by a step, a link loss or a role change, and SYNC stamps of an old epoch
+3   slot_reuse      Open entries replaced by a newer sequence number
+4   rtt_bad         Computed exchanges discarded by the round-trip check
+5   epoch_bad       Complete entries whose epochs do not match
+6   timeout         Entries timed out
+7   unknown_seq     Stamps or messages not taken (section 11.3), DELAY_REQs before a master's first SYNC or on a non-master port
+8   event_drop      Timing events dropped at the crossing
+9   msg_bad         Messages dropped for CRC, index or length, or left unfinished (section 8.4)
+10  code_error      Markers or message words dropped for a code error
+11  link_down       Link losses
+12  marker_refused  Markers without a code error of their own refused by their check or their context (section 8.3)
+==  ==============  ============================================================================================================
 
 15.5 Calibration Shadows
 ------------------------
