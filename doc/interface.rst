@@ -932,8 +932,9 @@ it, and it is never withdrawn, not even on a link loss, a role change or a
 step. The marker or message then still goes out, and its stamp or answer
 is dropped by the rules below. A port's master side and the slave never
 present requests at the same time. Marker requests carry the kind and the
-sequence number. Message requests also carry the epoch, the flags (bit 0
-coarse) and the time value.
+16-bit sequence number, of which the framer sends the low eight bits.
+Message requests also carry the epoch, the flags (bit 0 coarse) and the time
+value. Marker stamps and receive stamps return the marker's 8-bit number.
 
 11.2 Master Port
 ----------------
@@ -948,12 +949,23 @@ SYNCs are never doubled. The sequence number is a 16-bit counter that is 0
 after ``rst_n`` and increments with every SYNC. It is kept across role
 changes and link losses.
 
+A stamp carries only the low eight bits n of its marker's number. The port
+extends n to 16 bits as the most recent SYNC number it has sent whose low
+eight bits equal n, that is L - ((L[7:0] - n) mod 2^8), where L is the
+number of the last SYNC loaded into the request register before the cycle of
+the stamp. For example, L = 0x1203 and n = 0xFE give 0x11FE. L is kept across
+role changes and link losses like the counter, so a DELAY_REQ that arrives
+before the first SYNC of a new MASTER period is extended against the last
+SYNC of the earlier one. Before the first SYNC after ``rst_n`` no stamp is
+extended, because the DELAY_REQ stamps of that time are dropped (see below)
+and no SYNC stamp is owed.
+
 When the SYNC's transmit stamp returns, the port owes a FOLLOW_UP with the
-same sequence number, the value t1 = t_tx + tx_fixed, the stamp's epoch and
-flags 0. Each DELAY_REQ receive stamp enters a queue of four for a
-DELAY_RESP with the same sequence number, the value t4 = t_rx - rx_fixed,
-the stamp's epoch and the stamp's coarse flag. A stamp that finds the
-queue full is dropped and counted (resp_drop).
+stamp's extended number (the SYNC's own), the value t1 = t_tx + tx_fixed,
+the stamp's epoch and flags 0. Each DELAY_REQ receive stamp enters a queue
+of four for a DELAY_RESP with the stamp's extended number, the value
+t4 = t_rx - rx_fixed, the stamp's epoch and the stamp's coarse flag. A
+stamp that finds the queue full is dropped and counted (resp_drop).
 
 The port has one request register. When it is free, it is loaded with the
 FOLLOW_UP first, then a due SYNC, then the oldest DELAY_RESP. A SYNC is
@@ -976,9 +988,21 @@ link state does not matter) for 2 x XCHG_TIMEOUT cycles, to within 2
 cycles, at the first timer tick after that. Until that first SYNC, every
 DELAY_REQ receive stamp is dropped and counted (unknown_seq) and gets no
 DELAY_RESP. Later role changes need no wait until the next ``rst_n``,
-because the sequence number and the epoch continue. The rule protects the
-slave as long as the slave's XCHG_TIMEOUT is not above the master's and
-the round trip is below XCHG_TIMEOUT.
+because the sequence number and the epoch continue.
+
+The following operating conditions apply to every link:
+
+* the slave's XCHG_TIMEOUT is not above the master's, and the round trip is
+  below XCHG_TIMEOUT, because the quiet period after ``rst_n`` must outlast
+  every word and entry of the earlier incarnation,
+* the slave's XCHG_TIMEOUT is below 2^6 sync intervals of the upstream
+  master (2^(S+6) cycles of the master's clk), because the slave table and
+  the master match markers on eight bits and judge age modulo 2^8, so the
+  entries and words alive at one time must span fewer than 2^7 numbers.
+
+The reset value of XCHG_TIMEOUT (2^19 cycles) meets the second condition at
+every legal S. It is half the limit at S = 14 and further below it at larger
+S, which covers any clock offset within the tolerance of the link.
 
 11.3 Slave Port
 ---------------
@@ -986,9 +1010,15 @@ the round trip is below XCHG_TIMEOUT.
 The slave keeps up to four exchanges in flight in a table indexed by
 seq[1:0]. An entry holds t1 (from the FOLLOW_UP), t2 (the SYNC's receive
 stamp), t3 (the DELAY_REQ's transmit stamp) and t4 (from the DELAY_RESP),
-each with its epoch and, for t1, t2 and t4, its coarse flag. Sequence
-number a is newer than b when (a - b) modulo 2^16 lies in 1 to 2^15 - 1,
-so equal numbers are not newer.
+each with its epoch and, for t1, t2 and t4, its coarse flag.
+
+Every arrival is matched on the low eight bits of its sequence number, also
+a FOLLOW_UP or DELAY_RESP that carries all 16. In this section n stands for
+those eight bits, and two numbers are equal when their low eight bits are.
+Number a is newer than b when (a[7:0] - b[7:0]) modulo 2^8 lies in 1 to
+127, so equal numbers are not newer. An entry keeps the 16-bit number of
+the FOLLOW_UP it stores as t1, and the record carries that number. The
+DELAY_REQ carries the SYNC's eight bits with the upper eight bits zero.
 
 An entry is opened by whichever of the SYNC's receive stamp and its
 FOLLOW_UP arrives first, because the FOLLOW_UP can overtake the merger. A
@@ -1082,10 +1112,10 @@ sets offset_wide, so a master step of any size still reaches the servo.
 
 Every other exchange is published to the servo and the register file as
 one record, in the order the entries became ready, and counted
-(exchange_ok). The record holds the sequence number, the local epoch (of
-t2 and t3), the remote epoch (of t1 and t4), t1 to t4 as received (t1 and
-t4 already include the master's fixed delays), rtt, delay, offset,
-offset_sec, offset_sub, and two flags:
+(exchange_ok). The record holds the FOLLOW_UP's 16-bit sequence number,
+the local epoch (of t2 and t3), the remote epoch (of t1 and t4), t1 to t4
+as received (t1 and t4 already include the master's fixed delays), rtt,
+delay, offset, offset_sec, offset_sub, and two flags:
 
 * coarse, set when the FOLLOW_UP, the SYNC's receive stamp or the
   DELAY_RESP was coarse, and
@@ -1112,9 +1142,24 @@ it toward step_run. This residual risk is accepted.
 -----------
 
 The engine counts the table's events on the slave port and a master's
-events on its own port. Events of cycle c give one pulse each in
-consecutive cycles from cycle c + 2 on, so a flush that frees three
-entries counts three.
+events on its own port. Several events of one count in one cycle give one
+pulse each in consecutive cycles, so a flush that frees three entries
+counts three. A table event is counted on the port that was the slave port
+in the cycle of the event, also when the role changes in the next cycle.
+The following table gives the cycle of the first pulse.
+
+==========================================  ==================================  ===========
+Count                                       Cycle c                             First pulse
+==========================================  ==================================  ===========
+unknown_seq, timeout, epoch_bad,            Table step (section 11.4)           c + 3
+slot_reuse and freed of the slave table
+resp_drop, and unknown_seq of a master      Stamp, or first cycle in which the  c + 3
+before its first SYNC                       port is stopped
+unknown_seq of a DELAY_REQ on a port that   Stamp                               c + 2
+is not a running master
+exchange_ok                                 Record valid                        c + 2
+rtt_bad                                     Record would have been valid        c + 1
+==========================================  ==================================  ===========
 
 12 Exchange Arithmetic
 ======================

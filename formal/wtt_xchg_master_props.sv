@@ -25,6 +25,7 @@ module wtt_xchg_master_props
     input logic                                                 load_resp,
     input logic                                                 follow_valid_q,
     input logic                                                 started_q,
+    input logic          [                  15:0]               sent_seq_q,
     input logic                                                 was_run_q,
     input logic          [                   2:0]               adjust_q,
     input logic          [$clog2(QueueDepth)-1:0]               queue_write_q,
@@ -77,6 +78,30 @@ module wtt_xchg_master_props
   end
 
   // ===========================================================================
+  // Last SYNC sent and the DELAY_REQ number extended against it
+  // ===========================================================================
+
+  localparam int unsigned MarkerWidth = MarkerSeqWidth;
+
+  logic [15:0] chk_last_sync_q;
+  logic [15:0] chk_last_sync;
+  logic [15:0] chk_extended;
+
+  assign chk_last_sync = (chk_presented && (master_framer_req_kind == KIND_SYNC)) ?
+      master_framer_req_seq : chk_last_sync_q;
+  // A SYNC is sent from the cycle in which it is presented.
+  assign chk_extended = chk_last_sync -
+      16'(MarkerWidth'(chk_last_sync[MarkerWidth-1:0] - merger_master_stamp.seq));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_last_sync_q <= '0;
+    end else begin
+      chk_last_sync_q <= chk_last_sync;
+    end
+  end
+
+  // ===========================================================================
   // Reference queue
   // ===========================================================================
 
@@ -91,7 +116,7 @@ module wtt_xchg_master_props
   assign chk_push = chk_stamp && (chk_level_q != LevelFull);
   assign chk_full_drop = chk_stamp && (chk_level_q == LevelFull);
   assign chk_stamp_identity = {
-    merger_master_stamp.seq, merger_master_stamp.stamp.epoch, merger_master_stamp.coarse
+    chk_extended, merger_master_stamp.stamp.epoch, merger_master_stamp.coarse
   };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,16 +171,21 @@ module wtt_xchg_master_props
   // One watched stamp, chosen freely among the queued ones
   // ===========================================================================
 
-  logic                           chk_pick;
-  logic                           chk_watch_q;
-  logic                           chk_watch_loaded_q;
-  chk_identity_t                  chk_watch_identity_q;
-  logic          [LevelWidth-1:0] chk_watch_ahead_q;
-  logic                           chk_watch_out;
-  logic                           chk_watch_behind_q;
-  logic                           chk_watch_present;
-  chk_identity_t                  chk_presented_identity;
-  logic                           chk_presented_ok;
+  logic                             chk_pick;
+  logic                             chk_watch_q;
+  logic                             chk_watch_loaded_q;
+  chk_identity_t                    chk_watch_identity_q;
+  logic            [LevelWidth-1:0] chk_watch_ahead_q;
+  logic                             chk_watch_out;
+  logic                             chk_watch_behind_q;
+  wtt_marker_seq_t                  chk_watch_marker_q;
+  logic            [          15:0] chk_watch_last_q;
+  logic            [          15:0] chk_watch_below;
+  logic                             chk_extension_ok;
+  logic                             chk_watch_extended;
+  logic                             chk_watch_present;
+  chk_identity_t                    chk_presented_identity;
+  logic                             chk_presented_ok;
 
 `ifdef FORMAL
   (* anyseq *) logic formal_pick;
@@ -178,6 +208,15 @@ module wtt_xchg_master_props
   assign chk_presented_ok = (master_framer_req_kind == KIND_DELAY_RESP) &&
       (chk_presented_identity == chk_watch_identity_q);
 
+  // The DELAY_RESP keeps the DELAY_REQ's low byte and lies at most 255 below
+  // the last SYNC sent when the DELAY_REQ arrived.
+  assign chk_watch_below = chk_watch_last_q - master_framer_req_seq;
+  assign chk_watch_extended = !(chk_watch_q || chk_watch_loaded_q) ||
+      (chk_watch_identity_q[IdentityWidth-1-:16] == chk_watch_last_q -
+       16'(MarkerWidth'(chk_watch_last_q[MarkerWidth-1:0] - chk_watch_marker_q)));
+  assign chk_extension_ok = (master_framer_req_seq[MarkerWidth-1:0] == chk_watch_marker_q) &&
+      (chk_watch_below < 16'd256);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_watch_q          <= 1'b0;
@@ -185,6 +224,8 @@ module wtt_xchg_master_props
       chk_watch_identity_q <= '0;
       chk_watch_ahead_q    <= '0;
       chk_watch_behind_q   <= 1'b0;
+      chk_watch_marker_q   <= '0;
+      chk_watch_last_q     <= '0;
     end else if (!top_master_run) begin
       chk_watch_q        <= 1'b0;
       chk_watch_loaded_q <= 1'b0;
@@ -204,6 +245,8 @@ module wtt_xchg_master_props
       chk_watch_identity_q <= chk_stamp_identity;
       chk_watch_ahead_q    <= chk_level_q - LevelWidth'(load_resp);
       chk_watch_behind_q   <= (chk_level_q - LevelWidth'(load_resp)) != '0;
+      chk_watch_marker_q   <= merger_master_stamp.seq;
+      chk_watch_last_q     <= chk_last_sync;
     end
   end
 
@@ -230,6 +273,8 @@ module wtt_xchg_master_props
     if (rst_n) begin
       // the watched response is presented in its turn, as it arrived
       f_order : assert (!chk_watch_present || chk_presented_ok);
+      // its number is the DELAY_REQ's byte extended below the last SYNC
+      f_resp_extension : assert (!chk_watch_present || chk_extension_ok);
       // the queue holds exactly the stamps taken and not yet loaded
       f_level : assert (queue_count_q == chk_level_q);
       f_load_needs_entry : assert (!load_resp || (chk_level_q != '0));
@@ -241,6 +286,8 @@ module wtt_xchg_master_props
       // helpers
       f_level_max : assert (chk_level_q <= LevelFull);
       f_started : assert (started_q == chk_started);
+      f_last_sent : assert (sent_seq_q == chk_last_sync);
+      f_watch_extended : assert (chk_watch_extended);
       f_was_run : assert (was_run_q == chk_run_q);
       f_pointers : assert (IndexWidth'(queue_write_q - queue_read_q) == IndexWidth'(queue_count_q));
       f_watch_inside : assert (!chk_watch_q || (chk_watch_ahead_q < chk_level_q));
@@ -249,6 +296,9 @@ module wtt_xchg_master_props
       f_adjusting : assert (chk_adjusting == chk_adjusting_q);
       // reachability
       f_cover_full_drop : cover (chk_full_drop && load_resp);
+      f_cover_extension_wrap :
+      cover (chk_watch_present && chk_watch_below != '0 &&
+                                      (master_framer_req_seq[15:8] != chk_watch_last_q[15:8]));
       f_cover_watch_behind : cover (chk_watch_present && chk_watch_behind_q);
       f_cover_stop_drops : cover (chk_run_fell && (chk_level_q == LevelFull) && chk_adjusting_q);
     end
@@ -256,6 +306,9 @@ module wtt_xchg_master_props
 `else
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) chk_watch_present |-> chk_presented_ok);
+
+  a_resp_extension :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_watch_present |-> chk_extension_ok);
 
   a_level :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count_q == chk_level_q);
@@ -277,6 +330,12 @@ module wtt_xchg_master_props
 
   a_started :
   assert property (@(posedge clk) disable iff (!rst_n) started_q == chk_started);
+
+  a_last_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_seq_q == chk_last_sync);
+
+  a_watch_extended :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_watch_extended);
 
   a_was_run :
   assert property (@(posedge clk) disable iff (!rst_n) was_run_q == chk_run_q);
@@ -330,6 +389,7 @@ bind wtt_xchg_master wtt_xchg_master_props #(
     .load_resp                (load_resp),
     .follow_valid_q           (follow_valid_q),
     .started_q                (started_q),
+    .sent_seq_q               (sent_seq_q),
     .was_run_q                (was_run_q),
     .adjust_q                 (adjust_q),
     .queue_write_q            (queue_write_q),

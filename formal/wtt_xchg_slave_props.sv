@@ -23,8 +23,9 @@ module wtt_xchg_slave_props
     input logic                                              framer_slave_req_ready,
     input logic          [        Slots-1:0][StampWidth-1:0] stamp1_q,
     input logic          [        Slots-1:0][StampWidth-1:0] stamp2_q,
-    input logic          [CountNumWidth-1:0]                 slave_top_unknown_seq,
-    input logic          [CountNumWidth-1:0]                 slave_top_slot_reuse,
+    input logic          [CountNumWidth-1:0]                 unknown_seq_count,
+    input logic          [CountNumWidth-1:0]                 slot_reuse_count,
+    input logic          [        Slots-1:0]                 write1,
     input logic                                              flush,
     input logic          [        Slots-1:0]                 slot_valid,
     input logic          [        Slots-1:0][          15:0] slot_seq,
@@ -48,6 +49,13 @@ module wtt_xchg_slave_props
   // verilator lint_off SYNCASYNCNET
 
   localparam int unsigned SlotWidth = $clog2(Slots);
+  localparam int unsigned MarkerWidth = MarkerSeqWidth;
+
+  wtt_marker_seq_t [Slots-1:0] slot_marker;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_marker
+    assign slot_marker[i] = slot_seq[i][MarkerWidth-1:0];
+  end
 
   typedef struct packed {
     logic [15:0]           seq;
@@ -105,6 +113,28 @@ module wtt_xchg_slave_props
   end
 
   // ===========================================================================
+  // Number of the FOLLOW_UP held as t1
+  // ===========================================================================
+
+  // Arrivals match on the low byte only, so the entry must take its whole
+  // number from the FOLLOW_UP it stores.
+  logic [Slots-1:0][15:0] chk_t1_seq_q;
+  logic [Slots-1:0]       chk_t1_seq_ok;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_t1_seq
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_t1_seq_q[i] <= '0;
+      end else if (write1[i]) begin
+        chk_t1_seq_q[i] <= framer_slave_msg.seq;
+      end
+    end
+
+    assign chk_t1_seq_ok[i] = !(chk_entry[i].valid && chk_entry[i].has_t1) ||
+        (slot_seq[i] == chk_t1_seq_q[i]);
+  end
+
+  // ===========================================================================
   // Record offered to the arithmetic in the previous cycle
   // ===========================================================================
 
@@ -142,37 +172,37 @@ module wtt_xchg_slave_props
   // ready, and the stamp must carry the current epoch. A DELAY_REQ of the same
   // number taken in that cycle was held from a freed entry, and the new entry
   // takes it as its own.
-  logic                        chk_same_sync;
-  logic                        chk_same_follow;
-  logic       [ SlotWidth-1:0] chk_same_slot;
-  logic       [          15:0] chk_same_distance;
-  logic                        chk_same_newer;
-  logic                        chk_same_room;
-  logic                        chk_same_stale_req;
-  logic                        chk_same_now;
-  logic                        chk_same_q;
-  logic                        chk_same_stale_q;
-  logic       [ SlotWidth-1:0] chk_same_slot_q;
-  logic       [          15:0] chk_same_seq_q;
-  logic       [StampWidth-1:0] chk_same_t1_q;
-  logic       [StampWidth-1:0] chk_same_t2_q;
-  chk_entry_t                  chk_same_entry;
-  logic                        chk_same_entry_ok;
-  logic                        chk_same_counts_ok;
+  logic                             chk_same_sync;
+  logic                             chk_same_follow;
+  logic            [ SlotWidth-1:0] chk_same_slot;
+  wtt_marker_seq_t                  chk_same_distance;
+  logic                             chk_same_newer;
+  logic                             chk_same_room;
+  logic                             chk_same_stale_req;
+  logic                             chk_same_now;
+  logic                             chk_same_q;
+  logic                             chk_same_stale_q;
+  logic            [ SlotWidth-1:0] chk_same_slot_q;
+  logic            [          15:0] chk_same_seq_q;
+  logic            [StampWidth-1:0] chk_same_t1_q;
+  logic            [StampWidth-1:0] chk_same_t2_q;
+  chk_entry_t                       chk_same_entry;
+  logic                             chk_same_entry_ok;
+  logic                             chk_same_counts_ok;
 
   assign chk_same_sync = top_slave_run && merger_slave_stamp_valid &&
       (merger_slave_stamp.kind == KIND_SYNC) && (merger_slave_stamp.stamp.epoch == tb_slave_epoch);
   assign chk_same_follow = top_slave_run && framer_slave_msg_valid &&
       (framer_slave_msg.kind == KIND_FOLLOW_UP);
   assign chk_same_slot = merger_slave_stamp.seq[SlotWidth-1:0];
-  assign chk_same_distance = merger_slave_stamp.seq - slot_seq[chk_same_slot];
-  assign chk_same_newer = (chk_same_distance != '0) && !chk_same_distance[15];
+  assign chk_same_distance = merger_slave_stamp.seq - slot_marker[chk_same_slot];
+  assign chk_same_newer = (chk_same_distance != '0) && !chk_same_distance[MarkerWidth-1];
   assign chk_same_room = !slot_valid[chk_same_slot] ||
       (!chk_entry[chk_same_slot].ready && chk_same_newer);
   assign chk_same_stale_req = slave_framer_req_valid && framer_slave_req_ready &&
-      (slave_framer_req_seq == merger_slave_stamp.seq);
+      (slave_framer_req_seq[MarkerWidth-1:0] == merger_slave_stamp.seq);
   assign chk_same_now = chk_same_sync && chk_same_follow && !top_slave_stepped &&
-      (framer_slave_msg.seq == merger_slave_stamp.seq) && chk_same_room;
+      (framer_slave_msg.seq[MarkerWidth-1:0] == merger_slave_stamp.seq) && chk_same_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,7 +216,7 @@ module wtt_xchg_slave_props
       chk_same_q <= chk_same_now;
       chk_same_stale_q <= chk_same_stale_req;
       chk_same_slot_q <= chk_same_slot;
-      chk_same_seq_q <= merger_slave_stamp.seq;
+      chk_same_seq_q <= framer_slave_msg.seq;
       chk_same_t1_q <= {
         framer_slave_msg.value, framer_slave_msg.epoch, framer_slave_msg.flags[FlagCoarse]
       };
@@ -206,8 +236,7 @@ module wtt_xchg_slave_props
       (stamp1_q[chk_same_slot_q] == chk_same_t1_q) && (stamp2_q[chk_same_slot_q] == chk_same_t2_q);
 
   // neither arrival is dropped, and at most the older entry is replaced
-  assign chk_same_counts_ok = (slave_top_unknown_seq == '0) &&
-      (slave_top_slot_reuse <= CountNumWidth'(1));
+  assign chk_same_counts_ok = (unknown_seq_count == '0) && (slot_reuse_count <= CountNumWidth'(1));
 
   // ===========================================================================
   // One DELAY_REQ per entry
@@ -216,13 +245,13 @@ module wtt_xchg_slave_props
   // A request taken in the cycle that a new entry of its number opens can
   // only be held from a freed entry. If the new entry holds t2, it takes that
   // request as its own and wants no other.
-  logic                 chk_accept;
-  logic [SlotWidth-1:0] chk_accept_slot;
-  logic                 chk_adopt_q;
-  logic [SlotWidth-1:0] chk_adopt_slot_q;
-  logic [         15:0] chk_adopt_seq_q;
-  logic                 chk_adopt_hit;
-  logic                 chk_adopt_ok;
+  logic                            chk_accept;
+  logic            [SlotWidth-1:0] chk_accept_slot;
+  logic                            chk_adopt_q;
+  logic            [SlotWidth-1:0] chk_adopt_slot_q;
+  wtt_marker_seq_t                 chk_adopt_seq_q;
+  logic                            chk_adopt_hit;
+  logic                            chk_adopt_ok;
 
   assign chk_accept      = slave_framer_req_valid && framer_slave_req_ready;
   assign chk_accept_slot = slave_framer_req_seq[SlotWidth-1:0];
@@ -235,12 +264,12 @@ module wtt_xchg_slave_props
     end else begin
       chk_adopt_q      <= chk_accept && opened[chk_accept_slot];
       chk_adopt_slot_q <= chk_accept_slot;
-      chk_adopt_seq_q  <= slave_framer_req_seq;
+      chk_adopt_seq_q  <= slave_framer_req_seq[MarkerWidth-1:0];
     end
   end
 
   assign chk_adopt_hit = chk_adopt_q && chk_entry[chk_adopt_slot_q].valid &&
-      (chk_entry[chk_adopt_slot_q].seq == chk_adopt_seq_q) && chk_entry[chk_adopt_slot_q].has_t2;
+      (slot_marker[chk_adopt_slot_q] == chk_adopt_seq_q) && chk_entry[chk_adopt_slot_q].has_t2;
   assign chk_adopt_ok = chk_entry[chk_adopt_slot_q].req_sent &&
       !chk_entry[chk_adopt_slot_q].req_wanted;
 
@@ -260,8 +289,9 @@ module wtt_xchg_slave_props
     for (genvar j = i + 1; j < Slots; j++) begin : g_pair
       always_comb begin
         if (rst_n) begin
-          // at most one live entry per sequence number
-          f_one_owner : assert (!(slot_valid[i] && slot_valid[j] && slot_seq[i] == slot_seq[j]));
+          // at most one live entry per marker number
+          f_one_owner :
+          assert (!(slot_valid[i] && slot_valid[j] && slot_marker[i] == slot_marker[j]));
         end
       end
     end
@@ -276,6 +306,8 @@ module wtt_xchg_slave_props
       // helpers
       f_entry_sane : assert (&chk_entry_sane);
       f_order_sane : assert (&chk_order_sane);
+      // an entry with t1 carries that FOLLOW_UP's whole number
+      f_record_seq : assert (&chk_t1_seq_ok);
       // SYNC stamp n and FOLLOW_UP n together give one entry and one DELAY_REQ
       f_same_cycle_entry : assert (!chk_same_q || chk_same_entry_ok);
       f_same_cycle_counts : assert (!chk_same_now || chk_same_counts_ok);
@@ -300,7 +332,7 @@ module wtt_xchg_slave_props
     for (genvar j = i + 1; j < Slots; j++) begin : g_pair
       a_one_owner :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !(slot_valid[i] && slot_valid[j] && (slot_seq[i] == slot_seq[j])));
+        !(slot_valid[i] && slot_valid[j] && (slot_marker[i] == slot_marker[j])));
     end
   end
 
@@ -316,6 +348,9 @@ module wtt_xchg_slave_props
 
   a_order_sane :
   assert property (@(posedge clk) disable iff (!rst_n) &chk_order_sane);
+
+  a_record_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_t1_seq_ok);
 
   a_same_cycle_entry :
   assert property (@(posedge clk) disable iff (!rst_n) chk_same_q |-> chk_same_entry_ok);
@@ -359,8 +394,9 @@ bind wtt_xchg_slave wtt_xchg_slave_props #(
     .framer_slave_req_ready  (framer_slave_req_ready),
     .stamp1_q                (stamp1_q),
     .stamp2_q                (stamp2_q),
-    .slave_top_unknown_seq   (slave_top_unknown_seq),
-    .slave_top_slot_reuse    (slave_top_slot_reuse),
+    .unknown_seq_count       (unknown_seq_count),
+    .slot_reuse_count        (slot_reuse_count),
+    .write1                  (write1),
     .flush                   (flush),
     .slot_valid              (slot_valid),
     .slot_seq                (slot_seq),

@@ -143,7 +143,8 @@ module wtt_exchange
   wtt_tx_req_t                     slave_req;
   logic                            slave_ready;
   logic                            slave_take;
-  logic        [             15:0] slave_seq;
+  logic                            calc_idle;
+  wtt_seq_t                        slave_seq;
   logic        [   EpochWidth-1:0] slave_local_epoch;
   logic        [   EpochWidth-1:0] slave_remote_epoch;
   logic                            slave_coarse;
@@ -177,7 +178,7 @@ module wtt_exchange
       .slave_framer_req        (slave_req),
       .framer_slave_req_ready  (framer_xchg_req_ready[slave_port_q]),
       .slave_top_ready         (slave_ready),
-      .top_slave_take          (slave_take),
+      .top_slave_take          (calc_idle),
       .slave_top_seq           (slave_seq),
       .slave_top_local_epoch   (slave_local_epoch),
       .slave_top_remote_epoch  (slave_remote_epoch),
@@ -230,7 +231,7 @@ module wtt_exchange
 
   calc_state_e                     calc_state_q;
   port_t                           calc_port_q;
-  logic          [           15:0] calc_seq_q;
+  wtt_seq_t                        calc_seq_q;
   logic          [ EpochWidth-1:0] calc_local_epoch_q;
   logic          [ EpochWidth-1:0] calc_remote_epoch_q;
   logic                            calc_coarse_q;
@@ -253,7 +254,8 @@ module wtt_exchange
 
   // CALC_IDLE already implies an idle arithmetic (a_take_idle checks it), so its
   // busy flag stays out of the dispatch path, which is timing critical.
-  assign slave_take = (calc_state_q == CALC_IDLE) && slave_ready;
+  assign calc_idle  = calc_state_q == CALC_IDLE;
+  assign slave_take = calc_idle && slave_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,7 +397,19 @@ module wtt_exchange
   // ===========================================================================
 
   // DELAY_REQ received by a port that is not a running master
-  logic [NumPorts-1:0] foreign_request;
+  logic  [NumPorts-1:0] foreign_request;
+
+  // The table registers its counts, so they are steered by the slave port
+  // of the cycle before. A flush is counted on the port that lost the role.
+  port_t                count_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_port_q <= '0;
+    end else begin
+      count_port_q <= slave_port_q;
+    end
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_foreign
     assign foreign_request[p] = merger_xchg_stamp_valid[p] &&
@@ -416,7 +430,7 @@ module wtt_exchange
     logic [CountNumWidth-1:0] resp_drop_here;
     logic [CountNumWidth-1:0] exchange_ok_here;
 
-    assign slave_here = slave_port_q == port_t'(p);
+    assign slave_here = count_port_q == port_t'(p);
     assign calc_here = calc_port_q == port_t'(p);
 
     assign slave_unknown_seq_here = slave_here ? slave_unknown_seq : '0;

@@ -27,7 +27,6 @@ module wtt_xchg_master
     output logic                              master_top_unknown_seq
 );
 
-  localparam int unsigned SeqWidth = 16;
   localparam int unsigned TimerWidth = 25;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
@@ -40,7 +39,7 @@ module wtt_xchg_master
 
   // A stamp as taken, before the fixed delay is applied
   typedef struct packed {
-    logic [SeqWidth-1:0]   seq;
+    wtt_seq_t              seq;
     logic [EpochWidth-1:0] epoch;
     logic                  coarse;
     wtt_time_t             value;
@@ -108,6 +107,24 @@ module wtt_xchg_master
   end
 
   // ===========================================================================
+  // Marker numbers to 16 bits
+  // ===========================================================================
+
+  // A marker carries the low byte. It is taken as the latest SYNC number at
+  // or below the last one loaded whose low byte matches, so the high byte of
+  // the last SYNC drops by one when the marker's byte lies above its own.
+  function automatic wtt_seq_t extend_seq(input wtt_seq_t last, input wtt_marker_seq_t marker);
+    logic [SeqWidth-MarkerSeqWidth-1:0] high;
+    high = last[SeqWidth-1:MarkerSeqWidth];
+    if (marker > last[MarkerSeqWidth-1:0]) begin
+      high = high - 1'b1;
+    end
+    return {high, marker};
+  endfunction
+
+  wtt_seq_t sent_seq_q;
+
+  // ===========================================================================
   // Stamps in
   // ===========================================================================
 
@@ -123,13 +140,13 @@ module wtt_xchg_master
                       (merger_master_stamp.kind == KIND_DELAY_REQ);
 
   assign sync_raw = '{
-          seq: framer_master_stamp.seq,
+          seq: extend_seq(sent_seq_q, framer_master_stamp.seq),
           epoch: framer_master_stamp.stamp.epoch,
           coarse: 1'b0,
           value: framer_master_stamp.stamp.value
       };
   assign req_raw = '{
-          seq: merger_master_stamp.seq,
+          seq: extend_seq(sent_seq_q, merger_master_stamp.seq),
           epoch: merger_master_stamp.stamp.epoch,
           coarse: merger_master_stamp.coarse,
           value: merger_master_stamp.stamp.value
@@ -168,8 +185,8 @@ module wtt_xchg_master
   // SYNC due and sequence number
   // ===========================================================================
 
-  logic                sync_due_q;
-  logic [SeqWidth-1:0] sync_seq_q;
+  logic     sync_due_q;
+  wtt_seq_t sync_seq_q;
 
   // No SYNC goes out while the previous one still owes its FOLLOW_UP.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,8 +213,10 @@ module wtt_xchg_master
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_seq_q <= '0;
+      sent_seq_q <= '0;
     end else if (load_sync) begin
       sync_seq_q <= sync_seq_q + 1'b1;
+      sent_seq_q <= sync_seq_q;
     end
   end
 

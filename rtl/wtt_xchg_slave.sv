@@ -25,7 +25,7 @@ module wtt_xchg_slave
     input  logic                              framer_slave_req_ready,
     output logic                              slave_top_ready,
     input  logic                              top_slave_take,
-    output logic          [             15:0] slave_top_seq,
+    output wtt_seq_t                          slave_top_seq,
     output logic          [   EpochWidth-1:0] slave_top_local_epoch,
     output logic          [   EpochWidth-1:0] slave_top_remote_epoch,
     output logic                              slave_top_coarse,
@@ -42,21 +42,18 @@ module wtt_xchg_slave
 
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotWidth = $clog2(Slots);
-  localparam int unsigned SeqWidth = 16;
   localparam int unsigned TimerWidth = 32;
 
-  typedef logic [SeqWidth-1:0] seq_t;
-
   typedef struct packed {
-    logic valid;
-    logic ready;       // complete, waiting for the arithmetic
-    seq_t seq;
-    logic has_t1;
-    logic has_t2;
-    logic req_wanted;  // DELAY_REQ not yet presented
-    logic req_sent;    // DELAY_REQ taken by the framer
-    logic has_t3;
-    logic has_t4;
+    logic     valid;
+    logic     ready;       // complete, waiting for the arithmetic
+    wtt_seq_t seq;         // high byte from the FOLLOW_UP
+    logic     has_t1;
+    logic     has_t2;
+    logic     req_wanted;  // DELAY_REQ not yet presented
+    logic     req_sent;    // DELAY_REQ taken by the framer
+    logic     has_t3;
+    logic     has_t4;
   } entry_t;
 
   // Stamp data has one writer per field, so it sits beside the control state.
@@ -66,27 +63,35 @@ module wtt_xchg_slave
     logic                  coarse;
   } stamp_t;
 
-  function automatic logic seq_newer(input seq_t a, input seq_t b);
-    seq_t difference;
+  // Arrivals are matched and aged on the marker's low byte.
+  function automatic logic seq_newer(input wtt_marker_seq_t a, input wtt_marker_seq_t b);
+    wtt_marker_seq_t difference;
     difference = a - b;
-    return (difference != '0) && !difference[SeqWidth-1];
+    return (difference != '0) && !difference[MarkerSeqWidth-1];
   endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic wtt_marker_seq_t marker_seq(input wtt_seq_t seq);
+    return seq[MarkerSeqWidth-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Events of this cycle
   // ===========================================================================
 
-  logic                 flush;
-  logic                 sync_event;
-  logic                 sync_stale;
-  logic                 follow_event;
-  logic                 resp_event;
-  logic                 t3_event;
-  logic                 accept_event;
-  logic [SlotWidth-1:0] sync_slot;
-  logic [SlotWidth-1:0] msg_slot;
-  logic [SlotWidth-1:0] t3_slot;
-  logic [SlotWidth-1:0] accept_slot;
+  logic                            flush;
+  logic                            sync_event;
+  logic                            sync_stale;
+  logic                            follow_event;
+  logic                            resp_event;
+  logic                            t3_event;
+  logic                            accept_event;
+  logic            [SlotWidth-1:0] sync_slot;
+  logic            [SlotWidth-1:0] msg_slot;
+  logic            [SlotWidth-1:0] t3_slot;
+  logic            [SlotWidth-1:0] accept_slot;
+  wtt_marker_seq_t                 present_seq_q;
 
   assign flush = top_slave_stepped || !top_slave_run;
   assign sync_event   = top_slave_run && merger_slave_stamp_valid &&
@@ -119,16 +124,16 @@ module wtt_xchg_slave
   stamp_t    [Slots-1:0]                 stamp4_q;
   logic      [Slots-1:0]                 slot_valid;
   logic      [Slots-1:0]                 slot_wants_request;
-  seq_t      [Slots-1:0]                 slot_seq;
+  wtt_seq_t  [Slots-1:0]                 slot_seq;
   wtt_time_t [Slots-1:0]                 slot_t3;
   logic      [Slots-1:0]                 ready;
   logic      [Slots-1:0]                 oldest;
-  logic                                  take;
 
-  // The bound checker alone reads these two.
+  // The bound checker alone reads these.
   // verilator lint_off UNUSEDSIGNAL
   logic      [Slots-1:0]                 slot_complete;
   logic      [Slots-1:0]                 slot_t3_wanted;
+  logic                                  take;
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar k = 0; k < Slots; k++) begin : g_view
@@ -152,6 +157,13 @@ module wtt_xchg_slave
 
   assign slave_top_ready = (|ready) && !flush;
   assign take            = slave_top_ready && top_slave_take;
+
+  // The table update frees the oldest entry on top_slave_take alone. A flush
+  // has already freed every entry at that step, so the result is the same,
+  // and the flush stays off the path through the engine's dispatch.
+  logic [Slots-1:0] dispatch;
+
+  assign dispatch = top_slave_take ? oldest : '0;
 
   always_comb begin
     slave_top_seq          = '0;
@@ -209,12 +221,12 @@ module wtt_xchg_slave
   logic             msg_newer_than_stamp;
   logic [Slots-1:0] expired;
 
-  assign msg_newer_than_stamp = seq_newer(framer_slave_msg.seq, merger_slave_stamp.seq);
+  assign msg_newer_than_stamp = seq_newer(marker_seq(framer_slave_msg.seq), merger_slave_stamp.seq);
 
   for (genvar k = 0; k < Slots; k++) begin : g_compare
     assign expired[k]    = timer_q[k][TimerWidth-1:1] == '0;
-    assign sync_newer[k] = seq_newer(merger_slave_stamp.seq, slot_seq[k]);
-    assign msg_newer[k]  = seq_newer(framer_slave_msg.seq, slot_seq[k]);
+    assign sync_newer[k] = seq_newer(merger_slave_stamp.seq, marker_seq(slot_seq[k]));
+    assign msg_newer[k]  = seq_newer(marker_seq(framer_slave_msg.seq), marker_seq(slot_seq[k]));
   end
 
   // ===========================================================================
@@ -305,7 +317,7 @@ module wtt_xchg_slave
       end
 
       // dispatch
-      if (take && oldest[k]) begin
+      if (dispatch[k]) begin
         entry.valid = 1'b0;
       end
 
@@ -313,14 +325,14 @@ module wtt_xchg_slave
       if (sync_event && !sync_stale && (sync_slot == SlotWidth'(k))) begin
         fresh            = '0;
         fresh.valid      = 1'b1;
-        fresh.seq        = merger_slave_stamp.seq;
+        fresh.seq        = SeqWidth'(merger_slave_stamp.seq);
         fresh.has_t2     = 1'b1;
         fresh.req_wanted = 1'b1;
         if (!entry.valid) begin
           entry     = fresh;
           opened[k] = 1'b1;
           write2[k] = 1'b1;
-        end else if ((entry.seq == merger_slave_stamp.seq) && !entry.has_t2) begin
+        end else if ((marker_seq(entry.seq) == merger_slave_stamp.seq) && !entry.has_t2) begin
           entry.has_t2     = 1'b1;
           entry.req_wanted = 1'b1;
           write2[k]        = 1'b1;
@@ -335,8 +347,9 @@ module wtt_xchg_slave
       end
 
       // DELAY_REQ transmit stamp
-      if (t3_event && (t3_slot == SlotWidth'(k)) && entry.valid &&
-          (entry.seq == framer_slave_stamp.seq) && entry.req_sent && !entry.has_t3) begin
+      if (t3_event && (t3_slot == SlotWidth'(k)) && entry.valid && (marker_seq(
+              entry.seq
+          ) == framer_slave_stamp.seq) && entry.req_sent && !entry.has_t3) begin
         entry.has_t3 = 1'b1;
         write3[k]    = 1'b1;
       end
@@ -351,7 +364,12 @@ module wtt_xchg_slave
           entry     = fresh;
           opened[k] = 1'b1;
           write1[k] = 1'b1;
-        end else if ((entry.seq == framer_slave_msg.seq) && !entry.has_t1) begin
+        end else if ((marker_seq(
+                entry.seq
+            ) == marker_seq(
+                framer_slave_msg.seq
+            )) && !entry.has_t1) begin
+          entry.seq    = framer_slave_msg.seq;
           entry.has_t1 = 1'b1;
           write1[k]    = 1'b1;
         end else if (!entry.ready && (opened[k] ? msg_newer_than_stamp : msg_newer[k])) begin
@@ -366,7 +384,11 @@ module wtt_xchg_slave
 
       // DELAY_RESP
       if (resp_event && (msg_slot == SlotWidth'(k))) begin
-        if (entry.valid && (entry.seq == framer_slave_msg.seq) && entry.has_t3 && !entry.has_t4) begin
+        if (entry.valid && (marker_seq(
+                entry.seq
+            ) == marker_seq(
+                framer_slave_msg.seq
+            )) && entry.has_t3 && !entry.has_t4) begin
           entry.has_t4 = 1'b1;
           write4[k]    = 1'b1;
         end else begin
@@ -382,8 +404,9 @@ module wtt_xchg_slave
       // A request still held from a freed entry of the same number is taken
       // as this entry's own, which then presents none. The master answers
       // every DELAY_REQ n, so a second one would leave a DELAY_RESP n over.
-      if (accept_event && (accept_slot == SlotWidth'(k)) && entry.valid &&
-          (entry.seq == slave_framer_req.seq) && entry.has_t2) begin
+      if (accept_event && (accept_slot == SlotWidth'(k)) && entry.valid && (marker_seq(
+              entry.seq
+          ) == present_seq_q) && entry.has_t2) begin
         entry.req_sent   = 1'b1;
         entry.req_wanted = 1'b0;
       end
@@ -415,7 +438,7 @@ module wtt_xchg_slave
   logic [Slots-1:0] entry_write;
 
   for (genvar k = 0; k < Slots; k++) begin : g_entry
-    assign entry_write[k] = flush || (slot_valid[k] && expired[k]) || (take && oldest[k]) ||
+    assign entry_write[k] = flush || (slot_valid[k] && expired[k]) || dispatch[k] ||
                             (sync_event && (sync_slot == SlotWidth'(k))) ||
                             (t3_event && (t3_slot == SlotWidth'(k))) ||
                             ((follow_event || resp_event) && (msg_slot == SlotWidth'(k))) ||
@@ -526,8 +549,6 @@ module wtt_xchg_slave
   // A presented request is held until taken, even after its entry is freed,
   // so the marker still goes out. Its stamp is ignored unless a new entry of
   // the same number holding t2 was open when it was taken.
-  seq_t present_seq_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slave_framer_req_valid <= 1'b0;
@@ -542,24 +563,48 @@ module wtt_xchg_slave
     if (!rst_n) begin
       present_seq_q <= '0;
     end else if (present_load) begin
-      present_seq_q <= slot_seq[present_slot];
+      present_seq_q <= marker_seq(slot_seq[present_slot]);
     end
   end
 
   always_comb begin
     slave_framer_req      = '0;
     slave_framer_req.kind = KIND_DELAY_REQ;
-    slave_framer_req.seq  = present_seq_q;
+    slave_framer_req.seq  = SeqWidth'(present_seq_q);
   end
 
   // ===========================================================================
   // Counts
   // ===========================================================================
 
-  assign slave_top_unknown_seq = CountNumWidth'($countones({unknown_sync, unknown_msg}));
-  assign slave_top_timeout     = CountNumWidth'($countones(timeout_hit));
-  assign slave_top_epoch_bad   = CountNumWidth'($countones(epoch_hit));
-  assign slave_top_slot_reuse  = CountNumWidth'($countones({reuse_sync, reuse_msg}));
-  assign slave_top_freed       = CountNumWidth'($countones({sync_stale_hit, freed_hit}));
+  // The counts leave through registers, so the table update ends here and
+  // not in the port's counters.
+  logic [CountNumWidth-1:0] unknown_seq_count;
+  logic [CountNumWidth-1:0] timeout_count;
+  logic [CountNumWidth-1:0] epoch_bad_count;
+  logic [CountNumWidth-1:0] slot_reuse_count;
+  logic [CountNumWidth-1:0] freed_count;
+
+  assign unknown_seq_count = CountNumWidth'($countones({unknown_sync, unknown_msg}));
+  assign timeout_count     = CountNumWidth'($countones(timeout_hit));
+  assign epoch_bad_count   = CountNumWidth'($countones(epoch_hit));
+  assign slot_reuse_count  = CountNumWidth'($countones({reuse_sync, reuse_msg}));
+  assign freed_count       = CountNumWidth'($countones({sync_stale_hit, freed_hit}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slave_top_unknown_seq <= '0;
+      slave_top_timeout     <= '0;
+      slave_top_epoch_bad   <= '0;
+      slave_top_slot_reuse  <= '0;
+      slave_top_freed       <= '0;
+    end else begin
+      slave_top_unknown_seq <= unknown_seq_count;
+      slave_top_timeout     <= timeout_count;
+      slave_top_epoch_bad   <= epoch_bad_count;
+      slave_top_slot_reuse  <= slot_reuse_count;
+      slave_top_freed       <= freed_count;
+    end
+  end
 
 endmodule

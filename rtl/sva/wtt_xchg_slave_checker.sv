@@ -7,28 +7,34 @@ module wtt_xchg_slave_checker
 #(
     parameter int unsigned Slots = 4
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          top_slave_run,
-    input logic                          flush,
-    input logic        [Slots-1:0]       slot_valid,
-    input logic        [Slots-1:0]       slot_complete,
-    input logic        [Slots-1:0][15:0] slot_seq,
-    input wtt_time_t   [Slots-1:0]       slot_t3,
-    input logic        [Slots-1:0]       slot_t3_wanted,
-    input logic        [Slots-1:0]       opened,
-    input logic        [Slots-1:0]       ready,
-    input logic        [Slots-1:0]       oldest,
-    input logic                          take,
-    input logic                          t3_event,
-    input logic        [     15:0]       stamp_seq,
-    input wtt_time_t                     stamp_value,
-    input logic                          slave_framer_req_valid,
-    input wtt_tx_req_t                   slave_framer_req,
-    input logic                          framer_slave_req_ready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        top_slave_run,
+    input logic                        flush,
+    input logic            [Slots-1:0] slot_valid,
+    input logic            [Slots-1:0] slot_complete,
+    input wtt_seq_t        [Slots-1:0] slot_seq,
+    input wtt_time_t       [Slots-1:0] slot_t3,
+    input logic            [Slots-1:0] slot_t3_wanted,
+    input logic            [Slots-1:0] opened,
+    input logic            [Slots-1:0] ready,
+    input logic            [Slots-1:0] oldest,
+    input logic                        take,
+    input logic                        t3_event,
+    input wtt_marker_seq_t             stamp_seq,
+    input wtt_time_t                   stamp_value,
+    input logic                        slave_framer_req_valid,
+    input wtt_tx_req_t                 slave_framer_req,
+    input logic                        framer_slave_req_ready
 );
 
   localparam int unsigned SlotWidth = $clog2(Slots);
+
+  wtt_marker_seq_t [Slots-1:0] slot_marker_seq;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_marker
+    assign slot_marker_seq[i] = slot_seq[i][MarkerSeqWidth-1:0];
+  end
 
   // ===========================================================================
   // Table invariants
@@ -44,7 +50,7 @@ module wtt_xchg_slave_checker
     for (genvar j = i + 1; j < Slots; j++) begin : g_pair
       a_one_entry_per_seq :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !(slot_valid[i] && slot_valid[j] && (slot_seq[i] == slot_seq[j])));
+        !(slot_valid[i] && slot_valid[j] && (slot_marker_seq[i] == slot_marker_seq[j])));
     end
 
     // complete means ready, in the same cycle
@@ -60,7 +66,7 @@ module wtt_xchg_slave_checker
     a_t3_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
       t3_event && !flush && (stamp_seq[SlotWidth-1:0] == SlotWidth'(i)) && slot_valid[i] &&
-      (slot_seq[i] == stamp_seq) && slot_t3_wanted[i]
+      (slot_marker_seq[i] == stamp_seq) && slot_t3_wanted[i]
       |=> slot_valid[i] && (slot_t3[i] == $past(
         stamp_value
     )));
