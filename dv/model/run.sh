@@ -65,6 +65,7 @@ run msg_no_quiet    wtt_xchg_msg   QuietRule 0 "SYNC stamp for an entry that has
 run msg_corrupt     wtt_xchg_msg   Corrupt   1 "record mixes exchanges"
 run msg_fault1      wtt_xchg_msg   Mutant    1 "record mixes exchanges"
 run msg_fault2      wtt_xchg_msg   Mutant    2 "entry is one exchange"
+run msg_fault3      wtt_xchg_msg   Mutant    3 "DELAY_REQ outside the extension window"
 run table_fault1    wtt_xchg_table Mutant    1 "servo uses a record of an old epoch"
 run table_fault2    wtt_xchg_table Mutant    2 "arithmetic starts on a freed entry"
 run table_fault3    wtt_xchg_table Mutant    3 "entry changed under the arithmetic"

@@ -7,7 +7,7 @@
 -- =============================================================================
 
 const
-  SeqCount   : 8;   -- 3-bit sequence number
+  SeqCount   : 8;   -- 3-bit marker number, matched modulo SeqCount
   HalfWindow : 4;   -- serial-number compare
   LiveWindow : 3;   -- SYNC n waits until n - 3 and older are gone
   SlotCount  : 2;   -- slave table, indexed by seq bit 0
@@ -19,7 +19,8 @@ const
   QuietRule  : 1;
 
   -- Planted faults that must fail: 1 FOLLOW_UP carries the current
-  -- epoch, 2 slave keeps a SYNC stamp of an old local epoch
+  -- epoch, 2 slave keeps a SYNC stamp of an old local epoch, 3 the live
+  -- window leaves out DELAY_REQs
   Mutant     : 0;
 
   -- Set to 1 to let a SYNC marker's sequence number change undetected
@@ -218,7 +219,7 @@ begin
     endif;
   endfor;
   for i : SmIdxT do
-    if i < smn & sm[i].gen = g &
+    if Mutant != 3 & i < smn & sm[i].gen = g &
        Outside(n, (n + SeqCount - sm[i].seq) % SeqCount, g, all) then
       return true;
     endif;
@@ -240,7 +241,7 @@ begin
      Outside(n, (n + SeqCount - s_merger.seq) % SeqCount, g, all) then
     return true;
   endif;
-  if s_dreq.valid & s_dreq.gen = g &
+  if Mutant != 3 & s_dreq.valid & s_dreq.gen = g &
      Outside(n, (n + SeqCount - s_dreq.seq) % SeqCount, g, all) then
     return true;
   endif;
@@ -255,9 +256,11 @@ begin
   return false;
 end;
 
--- Sequence numbers are 16 bits wide in the design and never wrap within an
--- exchange's life. Here SYNC n is sent only while every live number of the
--- same incarnation lies in the LiveWindow - 1 numbers before n.
+-- The design matches every arrival on the marker's 8 bits and judges age
+-- modulo 2^8, under the operating condition that the live numbers span fewer
+-- than 2^7. Messages carry 16 bits, but no match reads the upper 8, so only
+-- the marker bits are modeled. Here SYNC n is sent only while every live
+-- number of the same incarnation lies in the LiveWindow - 1 numbers before n.
 function WrapOk(n : SeqT) : boolean;
 begin
   return !LiveObject(n, m_gen, false);
@@ -408,6 +411,13 @@ begin
   elsif m_qn = QueueDepth then
     cover "DELAY_RESP dropped, queue full" true;
   else
+    -- The DELAY_RESP's 16-bit number is the latest SYNC sent with these
+    -- marker bits. That is the SYNC the DELAY_REQ answers only while the
+    -- DELAY_REQ lies within the live window below the last SYNC.
+    if Corrupt = 0 & sm[0].gen = m_gen then
+      assert (m_seq + 2 * SeqCount - 1 - sm[0].seq) % SeqCount < LiveWindow
+             "DELAY_REQ outside the extension window";
+    endif;
     undefine w;
     w.kind := W_RESP;
     w.seq  := sm[0].seq;

@@ -7,7 +7,7 @@
 -- =============================================================================
 
 const
-  SeqCount   : 8;   -- 3-bit sequence number
+  SeqCount   : 8;   -- 3-bit marker number, matched modulo SeqCount
   HalfWindow : 4;   -- serial-number compare
   LiveWindow : 3;   -- SYNC n waits until n - 3 and older are gone
   SlotCount  : 2;   -- table, indexed by seq bit 0
@@ -103,9 +103,9 @@ begin
   return Dist(n, k) = 0 | Dist(n, k) >= LiveWindow;
 end;
 
--- Sequence numbers are 16 bits in the design and never wrap within an
--- exchange's life. Here SYNC n waits until every live number lies in the
--- two numbers before n.
+-- The table matches on the marker's 8 bits and judges age modulo 2^8, under
+-- the operating condition that the live numbers span fewer than 2^7. Here
+-- SYNC n waits until every live number lies in the two numbers before n.
 function WrapOk(n : SeqT) : boolean;
 begin
   if merger.valid & OutWin(n, merger.seq) then return false; endif;
