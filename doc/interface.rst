@@ -1148,18 +1148,17 @@ counts three. A table event is counted on the port that was the slave port
 in the cycle of the event, also when the role changes in the next cycle.
 The following table gives the cycle of the first pulse.
 
-==========================================  ==================================  ===========
-Count                                       Cycle c                             First pulse
-==========================================  ==================================  ===========
-unknown_seq, timeout, epoch_bad,            Table step (section 11.4)           c + 3
-slot_reuse and freed of the slave table
-resp_drop, and unknown_seq of a master      Stamp, or first cycle in which the  c + 3
-before its first SYNC                       port is stopped
-unknown_seq of a DELAY_REQ on a port that   Stamp                               c + 2
-is not a running master
-exchange_ok                                 Record valid                        c + 2
-rtt_bad                                     Record would have been valid        c + 1
-==========================================  ==================================  ===========
+===========================  =====================================  ===============================  ===========
+Source                       Counts                                 Cycle c                          First pulse
+===========================  =====================================  ===============================  ===========
+Slave table                  unknown_seq, timeout, epoch_bad,       Table step (section 11.4)        c + 3
+                             slot_reuse and freed
+Master port                  resp_drop, and unknown_seq before the  Stamp, or first cycle in which   c + 3
+                             first SYNC                             the port is stopped
+Port not a running master    unknown_seq of a DELAY_REQ             Stamp                            c + 2
+Arithmetic                   exchange_ok                            Record valid                     c + 2
+Arithmetic                   rtt_bad                                Record would have been valid     c + 1
+===========================  =====================================  ===============================  ===========
 
 12 Exchange Arithmetic
 ======================
