@@ -33,6 +33,8 @@ module wtt_framer_tx_props
     input logic                 slot,
     input logic                 second_pending_q,
     input logic          [15:0] second_half_q,
+    input logic                 header_out_s1,
+    input logic                 header_out_s2,
     input logic                 marker_out_s1,
     input logic                 marker_out_s2
 );
@@ -41,8 +43,9 @@ module wtt_framer_tx_props
 
   localparam int unsigned PassLatency = 3;
   localparam int unsigned HistoryDepth = PassLatency + 1;
-  localparam int unsigned WordDepth = 3;
-  localparam int unsigned MarkerDepth = 4;
+  localparam int unsigned WordDepth = 2;
+  localparam int unsigned MarkerDepth = 3;
+  localparam int unsigned HeaderDepth = 3;
   localparam int unsigned LeftWidth = 4;
   localparam int unsigned WaitWidth = 5;
   localparam int unsigned ValueWidth = MsgDataWords * 16;
@@ -70,7 +73,9 @@ module wtt_framer_tx_props
     value_bits = {2'b00, request.value};
     word       = '0;
     if (!chk_is_message(request.kind)) begin
-      word = {(request.kind == KIND_SYNC) ? TypeSync : TypeDelayReq, request.seq};
+      word.type_code = (request.kind == KIND_SYNC) ? TypeSync : TypeDelayReq;
+      word.byte1     = request.seq[MarkerSeqWidth-1:0];
+      word.byte2     = word.type_code ^ word.byte1 ^ MarkerCheckKey;
     end else if (index == '0) begin
       word = {(request.kind == KIND_FOLLOW_UP) ? TypeFollowUp : TypeDelayResp, request.seq};
     end else if (index == LeftWidth'(1)) begin
@@ -108,12 +113,11 @@ module wtt_framer_tx_props
   logic [HistoryDepth-1:0][15:0] chk_user_data_q;
   logic [HistoryDepth-1:0][ 1:0] chk_user_k_q;
   logic [HistoryDepth-1:0]       chk_user_first_q;
+  logic                          chk_user_second_q;
   logic                          chk_user_first;
-  logic                          chk_user_second;
   logic                          chk_word_seen;
 
-  assign chk_user_first  = (user_tx_k == 2'b01) && (user_tx_data == {IdleByte1, CharK28p5});
-  assign chk_user_second = (user_tx_k == 2'b00) && (user_tx_data == {IdleByte3, IdleByte2});
+  assign chk_user_first = (user_tx_k == 2'b01) && (user_tx_data == {IdleByte1, CharK28p5});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,8 +131,11 @@ module wtt_framer_tx_props
     end
   end
 
-  // IDLE word whose first half came in the previous cycle
-  assign chk_word_seen = chk_user_first_q[0] && chk_user_second;
+  // IDLE word whose second half came in the previous cycle, while the next
+  // word's first half comes now
+  assign chk_user_second_q = (chk_user_k_q[0] == 2'b00) &&
+      (chk_user_data_q[0] == {IdleByte3, IdleByte2});
+  assign chk_word_seen = chk_user_first_q[1] && chk_user_second_q;
 
   // ===========================================================================
   // Reference of the held request
@@ -143,12 +150,14 @@ module wtt_framer_tx_props
   logic        [  LeftWidth-1:0]       chk_index;
   logic                                chk_claim;
   logic                                chk_claim_last;
+  logic                                chk_claim_header;
+  logic        [HeaderDepth-1:0]       chk_header_q;
   logic                                chk_accept_q;
+  logic                                chk_accept_q2;
   logic                                chk_after_message_q;
   chk_word_t                           chk_word;
   logic        [  WordDepth-1:0]       chk_claim_q;
   logic        [MarkerDepth-1:0]       chk_marker_q;
-  logic                                chk_last_q;
   chk_word_t   [  WordDepth-1:0]       chk_word_q;
   wtt_stamp_t                          chk_now_q;
 
@@ -172,15 +181,20 @@ module wtt_framer_tx_props
     return chk_plain_word(request, index);
   endfunction
 
-  assign chk_accept      = xchg_framer_req_valid && framer_xchg_req_ready;
+  assign chk_accept = xchg_framer_req_valid && framer_xchg_req_ready;
   assign chk_req_message = chk_is_message(chk_req_q.kind);
-  assign chk_index       = (chk_req_message ? LeftWidth'(MsgWords) : LeftWidth'(1)) - chk_left_q;
+  assign chk_index = (chk_req_message ? LeftWidth'(MsgWords) : LeftWidth'(1)) - chk_left_q;
 
   // The first IDLE word whose first half comes in the accept cycle or later
-  // takes the next word of the request.
-  assign chk_claim       = chk_word_seen && (chk_left_q != '0);
-  assign chk_claim_last  = chk_left_q == LeftWidth'(1);
-  assign chk_word        = chk_core_word(chk_req_q, chk_index, chk_crc_chain[MsgWords-1]);
+  // takes the next word of the request. A header also needs a next word that
+  // starts K28.5 D21.4, and its info word takes that whole next word, so no
+  // IDLE word starts in the info word's second half.
+  assign chk_claim_header = chk_req_message && (chk_left_q == LeftWidth'(MsgWords));
+  assign chk_claim = (chk_left_q != '0) && !chk_accept_q &&
+      (chk_header_q[1] || (chk_word_seen && !chk_header_q[2] &&
+                           (!chk_claim_header || chk_user_first)));
+  assign chk_claim_last = chk_left_q == LeftWidth'(1);
+  assign chk_word = chk_core_word(chk_req_q, chk_index, chk_crc_chain[MsgWords-1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,17 +222,19 @@ module wtt_framer_tx_props
     if (!rst_n) begin
       chk_claim_q  <= '0;
       chk_marker_q <= '0;
-      chk_last_q   <= 1'b0;
+      chk_header_q <= '0;
       chk_word_q   <= '0;
       chk_now_q    <= '0;
       chk_accept_q <= 1'b0;
+      chk_accept_q2 <= 1'b0;
     end else begin
       chk_claim_q  <= {chk_claim_q[WordDepth-2:0], chk_claim};
       chk_marker_q <= {chk_marker_q[MarkerDepth-2:0], chk_claim && !chk_req_message};
-      chk_last_q   <= chk_claim && chk_claim_last;
+      chk_header_q <= {chk_header_q[HeaderDepth-2:0], chk_claim && chk_claim_header};
       chk_word_q   <= {chk_word_q[WordDepth-2:0], chk_word};
       chk_now_q    <= tb_framer_now;
       chk_accept_q <= chk_accept;
+      chk_accept_q2 <= chk_accept_q;
     end
   end
 
@@ -229,7 +245,7 @@ module wtt_framer_tx_props
       chk_held_q <= 1'b0;
     end else if (chk_accept) begin
       chk_held_q <= 1'b1;
-    end else if (chk_marker_q[2] || (chk_last_q && chk_req_message)) begin
+    end else if (chk_marker_q[1] || (chk_claim && chk_claim_last && chk_req_message)) begin
       chk_held_q <= 1'b0;
     end
   end
@@ -238,21 +254,21 @@ module wtt_framer_tx_props
   // Expected PCS stream and stamp
   // ===========================================================================
 
-  // The claimed word's first half reaches the PCS two cycles after the claim,
-  // in place of the IDLE word's first half.
+  // The claimed word's first half reaches the PCS in the cycle after the
+  // claim, in place of the IDLE word's first half.
   logic      [15:0] chk_pcs_data;
   logic      [ 1:0] chk_pcs_k;
   chk_word_t        chk_word_first;
   chk_word_t        chk_word_second;
 
-  assign chk_word_first  = chk_word_q[1];
-  assign chk_word_second = chk_word_q[2];
+  assign chk_word_first  = chk_word_q[0];
+  assign chk_word_second = chk_word_q[1];
 
   always_comb begin
-    if (chk_claim_q[1]) begin
+    if (chk_claim_q[0]) begin
       chk_pcs_data = {chk_word_first.type_code, CharK28p5};
       chk_pcs_k    = 2'b01;
-    end else if (chk_claim_q[2]) begin
+    end else if (chk_claim_q[1]) begin
       chk_pcs_data = {chk_word_second.byte2, chk_word_second.byte1};
       chk_pcs_k    = 2'b00;
     end else begin
@@ -264,16 +280,20 @@ module wtt_framer_tx_props
   logic chk_stamp_due;
   logic chk_stamp_ok;
 
-  assign chk_stamp_due = chk_marker_q[3];
+  assign chk_stamp_due = chk_marker_q[2];
   assign chk_stamp_ok = (framer_xchg_stamp.kind == chk_req_q.kind) &&
-      (framer_xchg_stamp.seq == chk_req_q.seq) && (framer_xchg_stamp.stamp == chk_now_q);
+      (framer_xchg_stamp.seq == chk_req_q.seq[MarkerSeqWidth-1:0]) &&
+      (framer_xchg_stamp.stamp == chk_now_q);
 
   // ===========================================================================
   // Replacement only of IDLE words, seen from the user stream alone
   // ===========================================================================
 
-  logic chk_passed;
-  logic chk_in_idle;
+  logic                   chk_passed;
+  logic                   chk_in_idle;
+  logic                   chk_in_info;
+  logic                   chk_header_out;
+  logic [HeaderDepth-1:0] chk_header_out_q;
 
   assign chk_passed = (pcs_tx_data == chk_user_data_q[PassLatency-1]) &&
       (pcs_tx_k == chk_user_k_q[PassLatency-1]);
@@ -283,6 +303,29 @@ module wtt_framer_tx_props
       (chk_user_first_q[PassLatency] &&
        (chk_user_k_q[PassLatency-1] == 2'b00) &&
        (chk_user_data_q[PassLatency-1] == {IdleByte3, IdleByte2}));
+
+  // A header placed by the framer, and the word after it when that word
+  // starts K28.5 D21.4
+  assign chk_header_out = !chk_passed && (pcs_tx_k == 2'b01) &&
+      ((pcs_tx_data == {TypeFollowUp, CharK28p5}) || (pcs_tx_data == {TypeDelayResp, CharK28p5}));
+  assign chk_in_info = (chk_header_out_q[1] && chk_user_first_q[PassLatency-1]) ||
+      (chk_header_out_q[2] && chk_user_first_q[PassLatency]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_header_out_q <= '0;
+    end else begin
+      chk_header_out_q <= {chk_header_out_q[HeaderDepth-2:0], chk_header_out};
+    end
+  end
+
+  // The info word of the held request, both halves
+  logic chk_info_first_ok;
+  logic chk_info_second_ok;
+
+  assign chk_info_first_ok = (pcs_tx_k == 2'b01) && (pcs_tx_data == {TypeMsgInfo, CharK28p5});
+  assign chk_info_second_ok = (pcs_tx_k == 2'b00) &&
+      (pcs_tx_data == {chk_req_q.flags, chk_req_q.epoch});
 
   // ===========================================================================
   // Wait of a held marker, for the covers
@@ -315,6 +358,7 @@ module wtt_framer_tx_props
   chk_word_t                 chk_word_index;
   logic      [         15:0] chk_crc_partial;
   logic                      chk_second_same;
+  logic                      chk_header_same;
   logic                      chk_pending;
 
   assign chk_user_same = (user_tx_data_s1 == chk_user_data_q[0]) &&
@@ -325,7 +369,7 @@ module wtt_framer_tx_props
   assign chk_dut_left = !chk_pending ? '0 :
       chk_req_message ? LeftWidth'(MsgWords) - word_index_q : LeftWidth'(1);
   assign chk_left_limit = chk_req_message ? LeftWidth'(MsgWords) : LeftWidth'(1);
-  assign chk_left_same = (chk_dut_left == chk_left_q + LeftWidth'(chk_claim_q[0])) &&
+  assign chk_left_same = (chk_dut_left == chk_left_q) &&
       (chk_left_q <= chk_left_limit) && ((chk_left_q == '0) || chk_held_q) &&
       (!chk_pending || (word_index_q < LeftWidth'(MsgWords)));
 
@@ -333,8 +377,12 @@ module wtt_framer_tx_props
   assign chk_word_index = chk_core_word(chk_req_q, word_index_q, chk_crc_chain[MsgWords-1]);
   assign chk_word_same = !(chk_pending && word_ready_q) || (word_q == chk_word_index);
   assign chk_crc_same = !(chk_pending && chk_req_message) || (crc_q == chk_crc_partial);
-  assign chk_second_same = (second_pending_q == chk_claim_q[1]) &&
+  assign chk_second_same = (second_pending_q == chk_claim_q[0]) &&
       (!second_pending_q || (second_half_q == {chk_word_first.byte2, chk_word_first.byte1}));
+  assign chk_header_same = (chk_header_out_q[1:0] == chk_header_q[2:1]) &&
+      (header_out_s1 == chk_header_q[0]) &&
+      (header_out_s2 == chk_header_q[1]) && (!(chk_header_q[0] || chk_header_q[1]) ||
+      (chk_held_q && chk_req_message && (chk_left_q == LeftWidth'(MsgWords - 1))));
 
   // ===========================================================================
   // Properties
@@ -349,7 +397,11 @@ module wtt_framer_tx_props
       f_pcs_k : assert (pcs_tx_k == chk_pcs_k);
       f_pcs_data : assert (pcs_tx_data == chk_pcs_data);
       // nothing but an IDLE word is ever replaced, so no word enters a frame
-      f_only_idle : assert (chk_passed || chk_in_idle);
+      f_only_idle : assert (chk_passed || chk_in_idle || chk_in_info);
+      // every placed header is followed by its info word in the next word slot
+      f_header_info :
+      assert ((!chk_header_out_q[1] || chk_info_first_ok) &&
+              (!chk_header_out_q[2] || chk_info_second_ok));
       // one stamp per marker, with its own kind, number and time
       f_stamp_once : assert (framer_xchg_stamp_valid == chk_stamp_due);
       f_stamp_value : assert (!chk_stamp_due || chk_stamp_ok);
@@ -359,18 +411,24 @@ module wtt_framer_tx_props
       f_req_same : assert (req_q == chk_req_q);
       f_busy_same : assert (req_busy_q == chk_held_q);
       f_left_same : assert (chk_left_same);
-      f_slot_same : assert (slot == chk_claim_q[0]);
-      f_word_ready : assert (!chk_pending || word_ready_q || chk_accept_q || chk_claim_q[1]);
+      f_slot_same : assert (slot == chk_claim);
+      f_word_ready : assert (!chk_pending || word_ready_q || chk_accept_q || chk_claim_q[0]);
+      f_header_same : assert (chk_header_same);
       f_word_same : assert (chk_word_same);
       f_crc_same : assert (chk_crc_same);
       f_second_same : assert (chk_second_same);
       f_marker_same :
-      assert ((marker_out_s1 == chk_marker_q[1]) && (marker_out_s2 == chk_marker_q[2]));
+      assert ((marker_out_s1 == chk_marker_q[0]) && (marker_out_s2 == chk_marker_q[1]));
       // reachability
       f_cover_marker_waited : cover (chk_stamp_due && (chk_wait_q >= WaitWidth'(12)));
       f_cover_marker_after_message : cover (chk_stamp_due && chk_after_message_q);
-      f_cover_check_word : cover (chk_claim_q[2] && (chk_word_second.type_code == TypeMsgCrc));
-      f_cover_first_slot : cover (chk_claim && chk_accept_q && !chk_req_message);
+      f_cover_check_word : cover (chk_claim_q[1] && (chk_word_second.type_code == TypeMsgCrc));
+      f_cover_first_slot : cover (chk_claim && chk_accept_q2 && !chk_req_message);
+      f_cover_header_waited :
+      cover (chk_word_seen && chk_claim_header && !chk_accept_q && !chk_user_first);
+      f_cover_info_over_user :
+      cover (chk_header_out_q[2] && !chk_passed &&
+             (chk_user_data_q[PassLatency-1] != {IdleByte3, IdleByte2}));
     end
   end
 `else
@@ -385,7 +443,11 @@ module wtt_framer_tx_props
   assert property (@(posedge clk) disable iff (!rst_n) pcs_tx_data == chk_pcs_data);
 
   a_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !chk_passed |-> chk_in_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_passed |-> chk_in_idle || chk_in_info);
+
+  a_header_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_header_out |=> ##1 chk_info_first_ok ##1 chk_info_second_ok);
 
   a_stamp_once :
   assert property (@(posedge clk) disable iff (!rst_n) framer_xchg_stamp_valid == chk_stamp_due);
@@ -409,11 +471,14 @@ module wtt_framer_tx_props
   assert property (@(posedge clk) disable iff (!rst_n) chk_left_same);
 
   a_slot_same :
-  assert property (@(posedge clk) disable iff (!rst_n) slot == chk_claim_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) slot == chk_claim);
 
   a_word_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_pending |-> word_ready_q || chk_accept_q || chk_claim_q[1]);
+    chk_pending |-> word_ready_q || chk_accept_q || chk_claim_q[0]);
+
+  a_header_same :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_header_same);
 
   a_word_same :
   assert property (@(posedge clk) disable iff (!rst_n) chk_word_same);
@@ -426,14 +491,27 @@ module wtt_framer_tx_props
 
   a_marker_same :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (marker_out_s1 == chk_marker_q[1]) && (marker_out_s2 == chk_marker_q[2]));
+    (marker_out_s1 == chk_marker_q[0]) && (marker_out_s2 == chk_marker_q[1]));
 
   c_check_word :
   cover property (@(posedge clk) disable iff (!rst_n)
-    chk_claim_q[2] && (chk_word_second.type_code == TypeMsgCrc));
+    chk_claim_q[1] && (chk_word_second.type_code == TypeMsgCrc));
 
   c_marker_after_message :
   cover property (@(posedge clk) disable iff (!rst_n) chk_stamp_due && chk_after_message_q);
+
+  c_info_over_user :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    chk_header_out_q[2] && !chk_passed &&
+    (chk_user_data_q[PassLatency-1] != {IdleByte3, IdleByte2}));
+
+  c_first_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    chk_claim && chk_accept_q2 && !chk_req_message);
+
+  c_header_waited :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    chk_word_seen && chk_claim_header && !chk_accept_q && !chk_user_first);
 
   c_marker_waited :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -473,6 +551,8 @@ bind wtt_framer_tx wtt_framer_tx_props u_framer_tx_props (
     .slot                   (slot),
     .second_pending_q       (second_pending_q),
     .second_half_q          (second_half_q),
+    .header_out_s1          (header_out_s1),
+    .header_out_s2          (header_out_s2),
     .marker_out_s1          (marker_out_s1),
     .marker_out_s2          (marker_out_s2)
 );

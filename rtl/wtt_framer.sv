@@ -50,6 +50,7 @@ module wtt_framer
 
   // rx-side counts in flight to clk
   typedef struct packed {
+    logic [PendWidth-1:0] marker_refused;
     logic [PendWidth-1:0] code_error;
     logic [PendWidth-1:0] msg_bad;
     logic [PendWidth-1:0] event_drop;
@@ -89,6 +90,7 @@ module wtt_framer
   logic          rx_count_code_error;
   logic          rx_count_msg_bad;
   logic          rx_count_event_drop;
+  logic          rx_count_marker_refused;
 
   wtt_sync_bit u_sync_event_ack (
       .clk    (rx_clk),
@@ -118,7 +120,8 @@ module wtt_framer
       .rx_cross_msg              (rx_cross_msg),
       .rx_count_code_error       (rx_count_code_error),
       .rx_count_msg_bad          (rx_count_msg_bad),
-      .rx_count_event_drop       (rx_count_event_drop)
+      .rx_count_event_drop       (rx_count_event_drop),
+      .rx_count_marker_refused   (rx_count_marker_refused)
   );
 
   // ===========================================================================
@@ -231,10 +234,11 @@ module wtt_framer
   always_comb begin
     count_batch_t base;
 
-    base = (count_src_valid && count_src_ready) ? '0 : count_pend_q;
-    count_pend_add.code_error = pend_add(base.code_error, {1'b0, rx_count_code_error});
-    count_pend_add.msg_bad    = pend_add(base.msg_bad, 2'(rx_count_msg_bad) + 2'(msg_src_drop));
-    count_pend_add.event_drop = pend_add(base.event_drop, {1'b0, rx_count_event_drop});
+    base                          = (count_src_valid && count_src_ready) ? '0 : count_pend_q;
+    count_pend_add.code_error     = pend_add(base.code_error, {1'b0, rx_count_code_error});
+    count_pend_add.msg_bad        = pend_add(base.msg_bad, 2'(rx_count_msg_bad) + 2'(msg_src_drop));
+    count_pend_add.event_drop     = pend_add(base.event_drop, {1'b0, rx_count_event_drop});
+    count_pend_add.marker_refused = pend_add(base.marker_refused, {1'b0, rx_count_marker_refused});
   end
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
@@ -265,6 +269,7 @@ module wtt_framer
   logic [OweWidth-1:0] owe_code_error_q;
   logic [OweWidth-1:0] owe_msg_bad_q;
   logic [OweWidth-1:0] owe_event_drop_q;
+  logic [OweWidth-1:0] owe_refused_q;
 
   // A batch is added in a cycle without payout, so each path has one add.
   function automatic logic [OweWidth-1:0] owe_next(logic [OweWidth-1:0] owe, logic take,
@@ -285,10 +290,12 @@ module wtt_framer
       owe_code_error_q <= '0;
       owe_msg_bad_q    <= '0;
       owe_event_drop_q <= '0;
+      owe_refused_q    <= '0;
     end else begin
       owe_code_error_q <= owe_next(owe_code_error_q, count_dst_valid, count_dst_data.code_error);
       owe_msg_bad_q    <= owe_next(owe_msg_bad_q, count_dst_valid, count_dst_data.msg_bad);
       owe_event_drop_q <= owe_next(owe_event_drop_q, count_dst_valid, count_dst_data.event_drop);
+      owe_refused_q    <= owe_next(owe_refused_q, count_dst_valid, count_dst_data.marker_refused);
     end
   end
 
@@ -311,11 +318,12 @@ module wtt_framer
       link_up_sync_q    <= 1'b0;
       framer_regs_count <= '0;
     end else begin
-      link_up_sync_q               <= link_up_sync;
-      framer_regs_count.link_down  <= link_up_sync_q && !link_up_sync;
-      framer_regs_count.code_error <= (owe_code_error_q != '0) && !count_dst_valid;
-      framer_regs_count.msg_bad    <= (owe_msg_bad_q != '0) && !count_dst_valid;
-      framer_regs_count.event_drop <= (owe_event_drop_q != '0) && !count_dst_valid;
+      link_up_sync_q                   <= link_up_sync;
+      framer_regs_count.link_down      <= link_up_sync_q && !link_up_sync;
+      framer_regs_count.code_error     <= (owe_code_error_q != '0) && !count_dst_valid;
+      framer_regs_count.msg_bad        <= (owe_msg_bad_q != '0) && !count_dst_valid;
+      framer_regs_count.event_drop     <= (owe_event_drop_q != '0) && !count_dst_valid;
+      framer_regs_count.marker_refused <= (owe_refused_q != '0) && !count_dst_valid;
     end
   end
 

@@ -25,7 +25,8 @@ module wtt_framer_rx
     output wtt_rx_msg_t          rx_cross_msg,
     output logic                 rx_count_code_error,
     output logic                 rx_count_msg_bad,
-    output logic                 rx_count_event_drop
+    output logic                 rx_count_event_drop,
+    output logic                 rx_count_marker_refused
 );
 
   typedef struct packed {
@@ -43,7 +44,7 @@ module wtt_framer_rx
   typedef struct packed {
     logic                 valid;
     wtt_kind_e            kind;
-    logic [15:0]          seq;
+    wtt_marker_seq_t      seq;
     logic                 lane;
     logic [4:0]           bitslip;
     logic [CorrWidth-1:0] slip_lsb;  // bitslip x 6144
@@ -256,7 +257,12 @@ module wtt_framer_rx
   logic [              7:0] word_type;
   logic                     word_marker;
   logic                     word_header;
+  logic                     word_idle;
+  logic                     word_check_ok;
   logic                     word_next_clean;
+  logic                     next_type_clean;
+  logic                     next_core;
+  logic                     next_core_other;
   logic [MsgIndexWidth-1:0] word_msg_index;
 
   assign word_comma = is_comma(word_char_s2[0].k, word_char_s2[0].data);
@@ -274,9 +280,22 @@ module wtt_framer_rx
 
   assign word_marker = word_core && ((word_type == TypeSync) || (word_type == TypeDelayReq));
   assign word_header = word_core && ((word_type == TypeFollowUp) || (word_type == TypeDelayResp));
+  assign word_idle = word_char_s2 == {IdleChar3, IdleChar2, IdleChar1, IdleChar0};
+  assign word_check_ok = word_char_s2[3].data == wtt_marker_check(word_type, word_char_s2[2].data);
 
-  // next word's K28.5, now the first aligned half
+  // Next word, now the first aligned half
   assign word_next_clean = align_comma_s1 && !align_char_s1[0].err;
+  assign next_type_clean = !align_char_s1[1].err;
+  assign next_core = align_comma_s1 && !align_char_s1[1].k &&
+      (align_char_s1[1].data[7:4] == CoreTypeHigh);
+
+  // E0, E3 and E6 to EF never follow a marker
+  always_comb begin
+    case (align_char_s1[1].data)
+      TypeSync, TypeDelayReq, TypeFollowUp, TypeDelayResp: next_core_other = 1'b0;
+      default: next_core_other = next_core;
+    endcase
+  end
 
   always_comb begin
     if (word_type == TypeMsgInfo) begin
@@ -294,8 +313,13 @@ module wtt_framer_rx
   // Markers
   // ===========================================================================
 
+  logic                         marker_seen;
+  logic                         marker_clean;
+  logic                         marker_context_ok;
   logic                         marker_accept;
+  logic                         marker_refused;
   logic                         word_code_error;
+  logic                         msg_idle;
   event_stage_t                 event_s3;
   event_stage_t                 event_s4;
   event_stage_t                 event_sel;
@@ -304,7 +328,13 @@ module wtt_framer_rx
   logic         [CorrWidth-1:0] event_corr;
   logic         [CorrWidth-1:0] slip_lsb;
 
-  assign marker_accept = word_valid_s2 && link_up_q && word_marker && !word_bad && word_next_clean;
+  // A marker that fails on its own characters or the next K28.5 counts
+  // code_error, one that fails only on its check or context marker_refused.
+  assign marker_seen = word_valid_s2 && link_up_q && word_marker;
+  assign marker_clean = !word_bad && word_next_clean;
+  assign marker_context_ok = word_check_ok && msg_idle && next_type_clean && !next_core_other;
+  assign marker_accept = marker_seen && marker_clean && marker_context_ok;
+  assign marker_refused = marker_seen && marker_clean && !marker_context_ok;
   assign word_code_error = word_valid_s2 && link_up_q && word_core &&
       (word_bad || (word_marker && !word_next_clean));
 
@@ -319,7 +349,7 @@ module wtt_framer_rx
       event_s3.valid <= marker_accept;
       if (marker_accept) begin
         event_s3.kind     <= (word_type == TypeSync) ? KIND_SYNC : KIND_DELAY_REQ;
-        event_s3.seq      <= {word_char_s2[2].data, word_char_s2[3].data};
+        event_s3.seq      <= word_char_s2[2].data;
         event_s3.lane     <= word_lane_s2;
         event_s3.bitslip  <= word_bitslip_s2;
         event_s3.slip_lsb <= slip_lsb;
@@ -382,6 +412,7 @@ module wtt_framer_rx
   logic                           msg_pend_q;
 
   assign msg_word = word_valid_s2 && link_up_q && word_core && !word_marker;
+  assign msg_idle = msg_state_q == MSG_IDLE;
   assign msg_crc_prev = word_header ? CrcInit : msg_crc_q;
 
   wtt_crc16 #(
@@ -397,7 +428,7 @@ module wtt_framer_rx
     msg_take = 1'b0;
     msg_done = 1'b0;
     msg_bad  = 1'b0;
-    if (word_valid_s2 && link_up_q && word_marker && (msg_state_q == MSG_BUSY)) begin
+    if (word_valid_s2 && link_up_q && (word_marker || word_idle) && (msg_state_q == MSG_BUSY)) begin
       msg_bad = 1'b1;
     end else if (msg_word) begin
       if (word_header) begin
@@ -426,6 +457,9 @@ module wtt_framer_rx
       msg_state_q <= MSG_IDLE;
       msg_index_q <= '0;
     end else if (!link_up_q) begin
+      msg_state_q <= MSG_IDLE;
+    end else if (word_valid_s2 && word_idle) begin
+      // message words take consecutive fill slots, so an IDLE ends any message
       msg_state_q <= MSG_IDLE;
     end else if (word_valid_s2 && word_core) begin
       if (msg_take) begin
@@ -574,13 +608,15 @@ module wtt_framer_rx
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
-      rx_count_code_error <= 1'b0;
-      rx_count_msg_bad    <= 1'b0;
-      rx_count_event_drop <= 1'b0;
+      rx_count_code_error     <= 1'b0;
+      rx_count_msg_bad        <= 1'b0;
+      rx_count_event_drop     <= 1'b0;
+      rx_count_marker_refused <= 1'b0;
     end else begin
-      rx_count_code_error <= word_code_error;
-      rx_count_msg_bad    <= msg_bad || msg_overflow;
-      rx_count_event_drop <= (event_sel.valid && event_busy) || event_collide;
+      rx_count_code_error     <= word_code_error;
+      rx_count_msg_bad        <= msg_bad || msg_overflow;
+      rx_count_event_drop     <= (event_sel.valid && event_busy) || event_collide;
+      rx_count_marker_refused <= marker_refused;
     end
   end
 

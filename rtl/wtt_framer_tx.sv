@@ -41,6 +41,7 @@ module wtt_framer_tx
   logic        idle_first_s1;
   logic        idle_first_s2;
   logic        idle_second_s1;
+  logic        next_first_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,6 +62,7 @@ module wtt_framer_tx
   // IDLE halves: K28.5 D21.4, then D21.5 D21.5
   assign idle_first_s1  = (user_tx_k_s1 == 2'b01) && (user_tx_data_s1 == {IdleByte1, CharK28p5});
   assign idle_second_s1 = (user_tx_k_s1 == 2'b00) && (user_tx_data_s1 == {IdleByte3, IdleByte2});
+  assign next_first_s0  = (user_tx_k == 2'b01) && (user_tx_data == {IdleByte1, CharK28p5});
 
   // ===========================================================================
   // Request register
@@ -78,12 +80,18 @@ module wtt_framer_tx
   core_word_t                       word_next;
   logic        [              15:0] crc_q;
   logic        [              15:0] crc_next;
+  logic                             word_is_header;
+  logic                             fill_word;
+  logic                             slot_open;
   logic                             slot;
   logic                             slot_last;
+  logic                             header_out_s1;
+  logic                             header_out_s2;
   logic                             marker_out_s1;
   logic                             marker_out_s2;
 
   assign req_is_msg = (req_q.kind == KIND_FOLLOW_UP) || (req_q.kind == KIND_DELAY_RESP);
+  assign word_is_header = req_is_msg && (word_index_q == '0);
   assign framer_xchg_req_ready = run_q && !req_busy_q;
   assign req_accept = xchg_framer_req_valid && framer_xchg_req_ready;
 
@@ -116,8 +124,8 @@ module wtt_framer_tx
     word_next  = '0;
     if (!req_is_msg) begin
       word_next.type_code = (req_q.kind == KIND_SYNC) ? TypeSync : TypeDelayReq;
-      word_next.byte1     = req_q.seq[15:8];
-      word_next.byte2     = req_q.seq[7:0];
+      word_next.byte1     = req_q.seq[MarkerSeqWidth-1:0];
+      word_next.byte2     = wtt_marker_check(word_next.type_code, req_q.seq[MarkerSeqWidth-1:0]);
     end else begin
       unique case (word_index_q)
         4'd0: begin
@@ -153,8 +161,24 @@ module wtt_framer_tx
   // Slot claim
   // ===========================================================================
 
-  assign slot = idle_first_s2 && idle_second_s1 && req_busy_q && word_ready_q && !words_done_q;
+  // The header's slot is decided while the next word shows only its first
+  // half, so a next word that starts K28.5 D21.4 counts as fill and the info
+  // word is placed there whatever its second half. The product's primitive
+  // table gives D21.4 as a type to IDLE alone.
+  assign fill_word = idle_first_s2 && idle_second_s1;
+  assign slot_open = header_out_s2 || (fill_word && (!word_is_header || next_first_s0));
+  assign slot = slot_open && req_busy_q && word_ready_q && !words_done_q;
   assign slot_last = !req_is_msg || (word_index_q == WordIndexCheck);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_out_s1 <= 1'b0;
+      header_out_s2 <= 1'b0;
+    end else begin
+      header_out_s1 <= slot && word_is_header;
+      header_out_s2 <= header_out_s1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,7 +263,7 @@ module wtt_framer_tx
       framer_xchg_stamp_valid <= marker_out_s2;
       if (marker_out_s2) begin
         framer_xchg_stamp.kind  <= req_q.kind;
-        framer_xchg_stamp.seq   <= req_q.seq;
+        framer_xchg_stamp.seq   <= req_q.seq[MarkerSeqWidth-1:0];
         framer_xchg_stamp.stamp <= tb_framer_now;
       end
     end

@@ -39,6 +39,11 @@ module wtt_framer_tx_checker
   logic                         chk_idle_first;
   logic                         chk_idle_second;
   logic                         chk_prev_idle_first_q;
+  logic                         chk_replaced;
+  logic                         chk_header_out;
+  logic [            1:0]       chk_header_out_q;
+  logic                         chk_info_first;
+  logic                         chk_prev_info_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,11 +51,15 @@ module wtt_framer_tx_checker
       chk_k_q               <= '0;
       chk_fill_q            <= '0;
       chk_prev_idle_first_q <= 1'b0;
+      chk_header_out_q      <= '0;
+      chk_prev_info_first_q <= 1'b0;
     end else begin
       chk_data_q            <= {chk_data_q[PassLatency-2:0], user_tx_data};
       chk_k_q               <= {chk_k_q[PassLatency-2:0], user_tx_k};
       chk_fill_q            <= {chk_fill_q[PassLatency-1:0], 1'b1};
       chk_prev_idle_first_q <= chk_idle_first;
+      chk_header_out_q      <= {chk_header_out_q[0], chk_header_out};
+      chk_prev_info_first_q <= chk_info_first;
     end
   end
 
@@ -59,16 +68,28 @@ module wtt_framer_tx_checker
   assign chk_idle_second = (chk_k_q[PassLatency-1] == 2'b00) &&
       (chk_data_q[PassLatency-1] == {IdleByte3, IdleByte2});
 
+  // Placed header, and the next word's first half as the user sent it
+  assign chk_replaced = chk_fill_q[PassLatency] &&
+      ((pcs_tx_data != chk_data_q[PassLatency-1]) || (pcs_tx_k != chk_k_q[PassLatency-1]));
+  assign chk_header_out = chk_replaced && (pcs_tx_k == 2'b01) &&
+      ((pcs_tx_data == {TypeFollowUp, CharK28p5}) || (pcs_tx_data == {TypeDelayResp, CharK28p5}));
+  assign chk_info_first = chk_header_out_q[1] && chk_idle_first;
+
   // ===========================================================================
   // Pass-through and insertion
   // ===========================================================================
 
-  // output differs from the user stream only on an IDLE word
+  // Output differs from the user stream only on an IDLE word, or on the word
+  // after a header when that word starts K28.5 D21.4.
   a_only_idle_replaced :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chk_fill_q[PassLatency] &&
-    ((pcs_tx_data != chk_data_q[PassLatency-1]) || (pcs_tx_k != chk_k_q[PassLatency-1]))
-    |-> chk_idle_first || (chk_idle_second && chk_prev_idle_first_q));
+    chk_replaced |-> chk_idle_first || (chk_idle_second && chk_prev_idle_first_q) ||
+                     chk_info_first || chk_prev_info_first_q);
+
+  // the info word takes the word slot right after its header
+  a_header_then_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_header_out |=> ##1 (pcs_tx_k == 2'b01) && (pcs_tx_data == {TypeMsgInfo, CharK28p5}));
 
   // a core word starts with K28.5 in lane 0 and a core type
   a_core_word_form :
