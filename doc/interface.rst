@@ -464,31 +464,51 @@ codes 0xE0 to 0xEF are reserved for the core in the product's primitive
 table, so core words are never confused with user ordered sets. The
 following table lists the codes.
 
-=========  =================  =========  ========  ========================
-Type       Word               Byte 1     Byte 2    Kind
-=========  =================  =========  ========  ========================
-0x95       IDLE               0xB5       0xB5      Fill word (not reserved)
-0xE0       reserved           any        any       Unassigned
-0xE1       SYNC               seq[15:8]  seq[7:0]  Marker
-0xE2       DELAY_REQ          seq[15:8]  seq[7:0]  Marker
-0xE3       reserved           any        any       Unassigned
-0xE4       FOLLOW_UP header   seq[15:8]  seq[7:0]  Message word 0
-0xE5       DELAY_RESP header  seq[15:8]  seq[7:0]  Message word 0
-0xE6       Info               epoch      flags     Message word 1
-0xE8+i     Data i (i 0..5)    d[15:8]    d[7:0]    Message words 2 to 7
-0xE7       Check              crc[15:8]  crc[7:0]  Message word 8
-0xEE-0xEF  reserved           any        any       Unassigned
-=========  =================  =========  ========  ========================
+=========  =================  =========  =========  ========================
+Type       Word               Byte 1     Byte 2     Kind
+=========  =================  =========  =========  ========================
+0x95       IDLE               0xB5       0xB5       Fill word (not reserved)
+0xE0       reserved           any        any        Unassigned
+0xE1       SYNC               seq[7:0]   check      Marker
+0xE2       DELAY_REQ          seq[7:0]   check      Marker
+0xE3       reserved           any        any        Unassigned
+0xE4       FOLLOW_UP header   seq[15:8]  seq[7:0]   Message word 0
+0xE5       DELAY_RESP header  seq[15:8]  seq[7:0]   Message word 0
+0xE6       Info               epoch      flags      Message word 1
+0xE8+i     Data i (i 0..5)    d[15:8]    d[7:0]     Message words 2 to 7
+0xE7       Check              crc[15:8]  crc[7:0]   Message word 8
+0xEE-0xEF  reserved           any        any        Unassigned
+=========  =================  =========  =========  ========================
 
-The fill word IDLE is K28.5 D21.4 D21.5 D21.5 (BC 95 B5 B5). A received
+The fill word IDLE is K28.5 D21.4 D21.5 D21.5 (BC 95 B5 B5). The product's
+primitive table uses D21.4 as a type character in IDLE only. A received
 word with an unassigned reserved code is a core word. It is replaced by
 IDLE toward the user, and inside a message it is a message error.
+
+A marker carries the low eight bits of its sequence number and a check
+character over its type and that number:
+
+   check = type XOR seq[7:0] XOR 0x5A
+
+A change confined to one data character of a marker therefore fails the
+check, and a SYNC never passes as the DELAY_REQ of the same number or the
+reverse. Because 0x5A differs from both marker types, the check of type t
+and number a never equals a. An ordered set whose last two data characters
+are equal (IDLE, and the usual form of a fixed primitive) cannot become a
+marker through one damaged character. For sequence number 0x34 the markers
+are the following words.
+
+::
+
+   BC E1 34 8F    SYNC 0x34
+   BC E2 34 8C    DELAY_REQ 0x34
 
 7.2 Messages
 ------------
 
 A message (FOLLOW_UP or DELAY_RESP) is nine words sent in the order header,
-info, data 0 to data 5, check. Data word i carries bits [95-16i:80-16i] of
+info, data 0 to data 5, check. The header carries the full 16-bit sequence
+number, which the CRC covers. Data word i carries bits [95-16i:80-16i] of
 the 96-bit value {2'b00, sec[47:0], ns[29:0], frac[15:0]}. The info word
 carries the epoch in which the timestamp was taken and a flags byte, in
 which bit 0 is the coarse flag and bits 7:1 are sent as zero and ignored.
@@ -514,11 +534,12 @@ flags 0 and time sec = 1, ns = 500 000 000, frac = 0x8000.
    BC ED 80 00    data 5
    BC E7 DF C1    check
 
-The words of one message go out in consecutive fill slots, and the user
-frames between them are whatever the user stream holds. No marker is
-inserted between the words of a message. A receiver drops a message with a
-missing or repeated word, a word out of order, a code error in any of its
-characters, or a bad CRC, and counts it (section 8.4).
+The words of one message go out in consecutive fill slots. The header and
+the info word always take two adjacent word slots, and user frames can lie
+between the later words (section 8.1). No marker is inserted between the
+words of a message, and no IDLE word lies between them. A receiver drops a
+message with a missing or repeated word, a word out of order, a code error
+in any of its characters, or a bad CRC, and counts it (section 8.4).
 
 8 Link Framer
 =============
@@ -535,29 +556,54 @@ release, both outputs are zero.
 
 An IDLE word of the user stream is a cycle with ``user_tx_k`` = 2'b01 and
 ``user_tx_data`` = 16'h95BC followed by a cycle with k = 2'b00 and data =
-16'hB5B5. Only such words are replaced, and always as a whole. A K28.5 in
-lane 1 of the user stream never starts a word. A core word is sent as data
-{type, 8'hBC} with k 2'b01, then {byte 2, byte 1} with k 2'b00.
+16'hB5B5. Core words replace IDLE words, always as whole words, with the
+one exception of the info word described below. A K28.5 in lane 1 of the
+user stream never starts a word. A core word is sent as data {type,
+8'hBC} with k 2'b01, then {byte 2, byte 1} with k 2'b00. A marker carries
+the low eight bits of the requested sequence number and its check
+character (section 7.1).
 
 The framer takes one request at a time, one marker or one whole message,
 with a valid/ready handshake. Ready is low in the first cycle after
 ``rst_n`` is released and while a request is held. A request withdrawn
-before it is taken has no effect. The first slot used is the first IDLE
-word whose first half is presented on the user stream in the cycle in
-which the request is taken or later. A message takes the next nine IDLE
-words in order, skipping none, with any user frames between them. A
-marker or a message waits behind a frame of any length, because a frame
-contains no IDLE word. A marker holds the framer until its transmit stamp
-is given, and a message until its check word is placed.
+before it is taken has no effect. Slots are used in the following order.
+
+* A marker takes the first IDLE word whose first half is presented on the
+  user stream in the cycle in which the request is taken or later.
+* A message header takes the first such IDLE word that is directly
+  followed by a cycle with ``user_tx_k`` = 2'b01 and ``user_tx_data`` =
+  16'h95BC.
+* The info word takes the word that this cycle starts, as a whole and
+  whatever its second half holds. The next word starts after it.
+* Data words 0 to 5 and the check word take the next seven IDLE words in
+  order, skipping none, with any user frames between them.
+
+A marker waits behind a frame of any length, because a frame contains no
+IDLE word. A message also waits until the user stream holds two IDLE words
+in a row. A stream whose gaps between frames are single IDLE words holds
+the message, and every request behind it, for as long as that lasts. A
+marker holds the framer until its transmit stamp is given, and a message
+until its check word is placed.
+
+The header's slot must be decided while only the first half of the next
+word has been presented, because the fixed latency leaves no cycle to wait
+for the second half. A user stream that follows the product's primitive
+table starts a word with K28.5 D21.4 only in IDLE, so the info word always
+replaces an IDLE word. A user word that starts with K28.5 D21.4 but is not
+IDLE, sent right after the IDLE word that takes a header, is lost. The
+info word is sent in its place, and the far end's user receives IDLE there
+(section 8.2). For every user stream the info word is sent in the word
+slot right after its header, so a header damaged into a marker is refused
+unless its info word is damaged as well (section 8.3).
 
 The transmit reference instant of a marker is the clk rising edge m at
 which the PCS samples the marker's K28.5, two edges after the slot cycle.
 Its timestamp is t_tx = T(m) with the epoch in force in cycle m. The framer
 returns exactly one transmit stamp per marker placed, in cycle m+1, with
-the marker's kind and sequence number. Messages get no transmit stamp. The
-fixed delay tx_fixed of a port is the delay from the transmit reference
-instant to the launch of the K28.5 into the fiber, and is supplied by
-software.
+the marker's kind and the low eight bits of its sequence number. Messages
+get no transmit stamp. The fixed delay tx_fixed of a port is the delay from
+the transmit reference instant to the launch of the K28.5 into the fiber,
+and is supplied by software.
 
 A reset of ``rst_n`` clears the transmit pipeline and a held request,
 which is lost without a stamp.
@@ -599,48 +645,71 @@ resets and realignments.
 8.3 Marker Acceptance and Timing Event
 --------------------------------------
 
-A SYNC or DELAY_REQ marker is accepted when all of the following hold:
+A SYNC or DELAY_REQ marker is accepted while the link is up when it passes
+two groups of rules. The first group covers code errors:
 
-* the link is up,
 * none of its four characters has a code error, bytes 1 and 2 have K clear,
   and no K28.5 sits at character 1 or 3,
 * the next word's K28.5, four characters after the marker's, arrives with
   K set, value 0xBC and no code error.
 
-The PCS code error flag includes disparity errors. A marker that fails is
-dropped, counted once as code_error and produces no timing event. When the
-failing next word is itself a core word with the error, it counts its own
-code_error as well.
+The second group covers the check character and the places where no marker
+is ever sent:
+
+* byte 2 equals the check of type and byte 1 (section 7.1),
+* the message receiver is in IDLE, neither assembling nor discarding a
+  message (section 8.4),
+* the next word's type character has no code error,
+* the next word is not a core word other than a marker or a header, so a
+  next word of type 0xE0, 0xE3 or 0xE6 to 0xEF refuses the marker.
+
+The PCS code error flag includes disparity errors. A marker that fails the
+first group is dropped and counted once as code_error. A marker that passes
+the first group and fails the second is refused and counted once as
+marker_refused. Neither produces a timing event. When the failing next word
+is itself a core word with a code error, it counts its own code_error as
+well. The receiver state is the one left by the words before the marker.
 
 An accepted marker toggles the event request toward the merger at exactly
 edge E + RxEventLatency (E + 6) in either lane, and the descriptor (kind,
 sequence number, lane, bitslip, corr) is loaded at the same edge and held
-until the next toggle. The framer is busy while the toggle differs from the
-merger's acknowledge as synchronized on rx_clk. A marker accepted while
-busy causes no toggle and is counted as event_drop. After any reset the
-toggle is 0.
+until the next toggle. The sequence number of the descriptor is byte 1,
+the low eight bits of the sender's number. The framer is busy while the
+toggle differs from the merger's acknowledge as synchronized on rx_clk. A
+marker accepted while busy causes no toggle and is counted as event_drop.
+After any reset the toggle is 0.
 
 8.4 Message Receive
 -------------------
 
 The receiver assembles messages while the link is up, with the rules of
 the following table. It keeps a state of IDLE, BUSY (expecting word index
-k) or DISCARD.
+k) or DISCARD. A word that is neither a core word nor an IDLE word leaves
+the state unchanged. Message words take consecutive fill slots, so an IDLE
+word never lies inside a message and ends both BUSY and DISCARD.
 
-============================================  =================================================
+============================================  ==================================================
 Word                                          Action
-============================================  =================================================
+============================================  ==================================================
 Clean header (0xE4 or 0xE5)                   Start a message (BUSY), msg_bad first if BUSY
 Header with a code error                      code_error, plus msg_bad if BUSY, then DISCARD
 Other core word with a code error             code_error, then DISCARD
 Clean word with the expected index, BUSY      Stored
 Clean word with another index or unused type  msg_bad, then DISCARD
 Clean non-header word while IDLE              msg_bad, then DISCARD
-Any word while DISCARD                        Ignored
-Check word, BUSY after data 5                 Delivered when the CRC matches, otherwise msg_bad
-Marker while BUSY                             msg_bad, then DISCARD (marker as in 8.3)
+Check word, BUSY after data 5                 Delivered and IDLE when the CRC matches,
+                                              otherwise msg_bad, then DISCARD
+Marker while IDLE                             No change (marker as in section 8.3)
+Marker while BUSY                             msg_bad, then DISCARD, marker refused
+Marker while DISCARD                          No change, marker refused
+IDLE word (BC 95 B5 B5, no code error), BUSY  msg_bad, then IDLE
+IDLE word, DISCARD                            IDLE, nothing counted
+Clean non-header word while DISCARD           Ignored
 Link down                                     IDLE, nothing counted
-============================================  =================================================
+============================================  ==================================================
+
+A marker while BUSY or DISCARD counts code_error or marker_refused by the
+two groups of section 8.3, and while BUSY it also counts msg_bad.
 
 Bits 95:94 of the data words are ignored. A checked message waits in one
 register and crosses to clk whole, and the exchange engine sees it as one
@@ -673,7 +742,8 @@ first samples ``pcs_rx_aligned`` low.
 The link state reaches clk through a two-stage synchronizer, and each fall
 counts link_down once. The link is down from reset, so no link_down is
 counted before the link has first come up. The counts of the receive side
-(code_error, msg_bad, event_drop) are gathered in the rx domain and paid
+(code_error, msg_bad, event_drop, marker_refused) are gathered in the rx
+domain and paid
 out on clk 10 to 20 cycles later, at most one per cycle per count. They are
 exact, but their order across counts is not kept. Counts that occur while
 ``rst_n`` holds the clk domain in reset wait on the rx side (up to 63 of
@@ -1098,15 +1168,28 @@ REC registers. When the arithmetic is idle, the record is published 621
 clk cycles after the cycle in which the last piece arrived. Exchanges that
 are ready while the arithmetic is busy are published one every 620 cycles.
 
-A single bit error in a marker always shows as a code or disparity error
-by the next word's K28.5, so the acceptance rule of section 8.3 drops it.
-Two bit errors in one character can escape. When they turn SYNC n+1 into
-SYNC n after SYNC n was lost, the record mixes t1 and t2 of different
-SYNCs and is wrong by about one sync interval. The round-trip check
-discards it when the sync interval exceeds the round trip. Otherwise one
-wrong record is published, and because its offset (about half an
-interval) is above any useful step threshold, a servo in PHASE only counts
-it toward step_run. This residual risk is accepted.
+A single bit error in a marker shows as a code or disparity error by the
+next word's K28.5 at the latest, and section 8.3 drops the marker. A change
+confined to one data character fails the check character (section 7.1),
+so two bit errors in one character cannot turn SYNC n+1 into SYNC n or a
+DELAY_REQ into another number. IDLE and every fixed primitive whose last
+two data characters are equal cannot become a marker through one damaged
+character, and a header damaged into a marker is refused by the info word
+that follows it. A marker that arrives while a message is assembled or
+discarded is refused as well.
+
+Two cases remain, and their rates are residual rates in the same sense as
+that of the message CRC, which passes about one damaged message in 2^16.
+A user ordered set with variable data characters that is damaged into a
+marker passes the check with probability 2^-8. A marker with errors in two
+or more characters, none of them shown as a code or disparity error, passes
+when the damaged word still carries a matching check, which holds for about
+one such word in 2^8. A wrong marker that passes can mix two SYNCs in one
+record, wrong by about one sync interval. The round-trip check discards
+that record when the sync interval exceeds the round trip. Otherwise one
+wrong record is published, and because its offset (about half an interval)
+is above any useful step threshold, a servo in PHASE only counts it toward
+step_run.
 
 11.6 Counts
 -----------
