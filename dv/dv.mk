@@ -40,7 +40,8 @@ DV_SRCS := \
 DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
   $(DV_DIR)/tests/wtt_tests_loop.svh $(DV_DIR)/tests/wtt_tests_periph.svh \
   $(DV_DIR)/tests/wtt_tests_extra.svh $(DV_DIR)/tests/wtt_tests_xchg.svh \
-  $(DV_DIR)/tests/wtt_tests_reset.svh $(DV_DIR)/tests/wtt_tests_fault.svh
+  $(DV_DIR)/tests/wtt_tests_reset.svh $(DV_DIR)/tests/wtt_tests_fault.svh \
+  $(DV_DIR)/tests/wtt_tests_marker.svh
 
 # One C++ file per Verilator output file, never grouped, so that a compiler
 # cache recompiles only the files that an RTL change touches

@@ -5,6 +5,7 @@
 module wtt_link_bfm
   import wtt_pkg::*;
   import wtt_ref_pkg::*;
+  import wtt_tb_pkg::*;
 (
     input  logic              tx_clk,
     input  logic       [15:0] tx_data,
@@ -60,13 +61,28 @@ module wtt_link_bfm
   int                 last_tx_key;
   logic        [15:0] last_edit_seq;
 
-  // Marker records, key = kind x 65536 + seq
+  // Marker records, key = kind x 65536 + the bench's 16-bit number of the
+  // marker (its 8-bit number extended as described at mark_extend)
   longint             tx_mark_fs       [int];
   wtt_stamp_t         tx_mark_stamp    [int];
   longint             rx_mark_fs       [int];
   int unsigned        rx_mark_bitslip  [int];
   int unsigned        rx_mark_lane     [int];
+  int                 key_inst         [int];
   longint             last_rx_rise_fs;
+
+  // ===========================================================================
+  // Sent markers and messages, character edits
+  // ===========================================================================
+
+  mark_inst_t         insts            [$];
+  int                 last_sync_inst;
+  int                 last_sync16;
+  int                 last_dreq16;
+  int                 peer_sync16;  // last SYNC number sent the other way, -1 if none
+  msg_log_t           msgs_sent        [$];
+  edit_rule_t         edit_rules       [$];
+  edit_log_t          edits_done       [$];
 
   initial begin
     pcs_tx_lat_fs    = 20_000_000;
@@ -92,6 +108,10 @@ module wtt_link_bfm
     last_tx_key      = -1;
     last_edit_seq    = '0;
     last_rx_rise_fs  = 0;
+    last_sync_inst   = -1;
+    last_sync16      = -1;
+    last_dreq16      = -1;
+    peer_sync16      = -1;
     for (int i = 0; i < 4; i++) begin
       drop_msg_arm[i]      = 1'b0;
       corrupt_msg_arm[i]   = 1'b0;
@@ -111,6 +131,69 @@ module wtt_link_bfm
     return int'(kind) * 65536 + int'(seq);
   endfunction
 
+  // 16-bit number of an 8-bit marker number: the most recent number at or
+  // below the reference with the same low bits, or the nearest one to the
+  // previous marker of the kind when no reference is known
+  function automatic logic [15:0] mark_extend(wtt_kind_e kind, logic [7:0] seq);
+    logic [15:0] ref_seq;
+    logic [7:0]  back;
+    if (kind == KIND_DELAY_REQ && peer_sync16 >= 0) begin
+      ref_seq = 16'(peer_sync16);
+      back = ref_seq[7:0] - seq;
+      return ref_seq - 16'(back);
+    end
+    if (kind == KIND_SYNC && last_sync16 >= 0) ref_seq = 16'(last_sync16);
+    else if (kind == KIND_DELAY_REQ && last_dreq16 >= 0) ref_seq = 16'(last_dreq16);
+    else return 16'(seq);
+    back = ref_seq[7:0] - seq;
+    if (back < 8'd128) return ref_seq - 16'(back);
+    return ref_seq + 16'(8'(seq - ref_seq[7:0]));
+  endfunction
+
+  // Keys of a sent SYNC follow the FOLLOW_UP that names its 16-bit number
+  function automatic void mark_rekey(int i, logic [15:0] seq16);
+    int old_key;
+    int new_key;
+    old_key = key_of(insts[i].kind, insts[i].seq16);
+    new_key = key_of(insts[i].kind, seq16);
+    if (old_key == new_key) return;
+    if (key_inst.exists(old_key) && key_inst[old_key] == i) begin
+      key_inst.delete(old_key);
+      if (tx_mark_fs.exists(old_key)) tx_mark_fs.delete(old_key);
+      if (tx_mark_stamp.exists(old_key)) tx_mark_stamp.delete(old_key);
+      if (rx_mark_fs.exists(old_key)) begin
+        rx_mark_fs[new_key] = rx_mark_fs[old_key];
+        rx_mark_bitslip[new_key] = rx_mark_bitslip[old_key];
+        rx_mark_lane[new_key] = rx_mark_lane[old_key];
+        rx_mark_fs.delete(old_key);
+        rx_mark_bitslip.delete(old_key);
+        rx_mark_lane.delete(old_key);
+      end
+    end
+    insts[i].seq16 = seq16;
+    key_inst[new_key] = i;
+    tx_mark_fs[new_key] = insts[i].tx_fs;
+    tx_mark_stamp[new_key] = insts[i].tx_stamp;
+  endfunction
+
+  // Arming, from the test
+  function automatic void arm_edit(edit_target_e target, int char_index, edit_mode_e mode,
+                                   logic [7:0] value, int seq = -1, int skip = 0,
+                                   logic [7:0] type_code = 8'h00,
+                                   wtt_kind_e msg_kind = KIND_FOLLOW_UP, int msg_word = 0);
+    edit_rule_t r;
+    r.target     = target;
+    r.msg_kind   = msg_kind;
+    r.msg_word   = msg_word;
+    r.seq        = seq;
+    r.type_code  = type_code;
+    r.skip       = skip;
+    r.char_index = char_index;
+    r.mode       = mode;
+    r.value      = value;
+    edit_rules.push_back(r);
+  endfunction
+
   // ===========================================================================
   // Transmit side: sample, edit whole words, queue
   // ===========================================================================
@@ -120,6 +203,7 @@ module wtt_link_bfm
     logic [15:0] data;
     logic [1:0]  k;
     logic [1:0]  err;
+    int          tag;  // sent marker whose K28.5 is in lane 0, or -1
   } slot_t;
 
   slot_t            queue_slots         [ $];
@@ -187,6 +271,30 @@ module wtt_link_bfm
     end
   endfunction
 
+  function automatic bit rule_matches(edit_rule_t r, logic [7:0] c[4], logic [3:0] k, bit is_mark,
+                                       wtt_kind_e mark_kind, bit is_msg);
+    case (r.target)
+      TargetSync:
+      return is_mark && mark_kind == KIND_SYNC && (r.seq < 0 || r.seq == int'(c[2]));
+      TargetDelayReq:
+      return is_mark && mark_kind == KIND_DELAY_REQ && (r.seq < 0 || r.seq == int'(c[2]));
+      TargetFollowUp:
+      return is_msg && msg_index == 0 && msg_kind == KIND_FOLLOW_UP &&
+          (r.seq < 0 || r.seq == int'(msg_seq));
+      TargetDelayResp:
+      return is_msg && msg_index == 0 && msg_kind == KIND_DELAY_RESP &&
+          (r.seq < 0 || r.seq == int'(msg_seq));
+      TargetMsgWord:
+      return is_msg && msg_kind == r.msg_kind && msg_index == r.msg_word &&
+          (r.seq < 0 || r.seq == int'(msg_seq));
+      TargetIdle: return is_idle(c, k);
+      // User ordered sets between the words of a message are left alone
+      default:
+      return !is_mark && !is_msg && msg_index < 0 && k[0] && c[0] == CharK28p5 &&
+          c[1] == r.type_code;
+    endcase
+  endfunction
+
   // Edit one whole word (two slots, K28.5 in lane 0 of the first)
   function automatic void edit_word(ref slot_t a, ref slot_t b);
     logic      [ 7:0] c         [4];
@@ -194,26 +302,56 @@ module wtt_link_bfm
     logic      [ 7:0] type_code;
     wtt_kind_e        kind;
     logic      [15:0] seq;
+    logic      [15:0] seq16;
     bit               was_idle;
     bit               is_msg;
+    bit               is_mark;
+    int               inst;
     c = '{a.data[7:0], a.data[15:8], b.data[7:0], b.data[15:8]};
     k = {b.k, a.k};
     type_code = c[1];
     seq = {c[2], c[3]};
     was_idle = is_idle(c, k);
     is_msg = 1'b0;
+    is_mark = 1'b0;
+    inst = -1;
+    kind = KIND_SYNC;
 
-    // Markers
+    // Markers: the sent number is extended to 16 bits for the records
     if (type_code == TypeSync || type_code == TypeDelayReq) begin
+      mark_inst_t m;
       kind = (type_code == TypeSync) ? KIND_SYNC : KIND_DELAY_REQ;
-      tx_mark_fs[key_of(kind, seq)] = a.t;
-      tx_mark_stamp[key_of(kind, seq)] = tx_now;
+      is_mark = 1'b1;
+      seq16 = mark_extend(kind, c[2]);
+      m.kind = kind;
+      m.seq = c[2];
+      m.seq16 = seq16;
+      m.tx_fs = a.t;
+      m.tx_stamp = tx_now;
+      m.edited = 1'b0;
+      m.dropped = 1'b0;
+      m.wire_word = {c[3], c[2], c[1], c[0]};
+      m.rx_fs = -1;
+      m.rx_bitslip = 0;
+      m.rx_lane = 0;
+      insts.push_back(m);
+      inst = insts.size() - 1;
+      if (kind == KIND_SYNC) begin
+        last_sync_inst = inst;
+        last_sync16 = int'(seq16);
+      end else begin
+        last_dreq16 = int'(seq16);
+      end
+      key_inst[key_of(kind, seq16)] = inst;
+      tx_mark_fs[key_of(kind, seq16)] = a.t;
+      tx_mark_stamp[key_of(kind, seq16)] = tx_now;
       tx_markers++;
-      last_tx_key = key_of(kind, seq);
+      last_tx_key = key_of(kind, seq16);
       if (code_err_mark_arm[kind]) begin
         code_err_mark_arm[kind] = 1'b0;
         a.err = 2'b10;
         marks_errored++;
+        insts[inst].edited = 1'b1;
       end
       if (inject_index >= 0) begin
         inject_index = -1;
@@ -221,20 +359,27 @@ module wtt_link_bfm
       end
       if (kind == KIND_SYNC && fu_inject_arm) begin
         fu_inject_arm = 1'b0;
-        build_follow_up(seq, tx_now);
-        inject_seq = seq;
+        build_follow_up(seq16, tx_now);
+        inject_seq = seq16;
         inject_index = 0;
         inject_drop_pending = 1'b1;
       end
-      return;
-    end
-
-    // Message membership
-    if (type_code == TypeFollowUp || type_code == TypeDelayResp) begin
+    end else if (type_code == TypeFollowUp || type_code == TypeDelayResp) begin
+      msg_log_t ml;
       msg_kind = (type_code == TypeFollowUp) ? KIND_FOLLOW_UP : KIND_DELAY_RESP;
       msg_index = 0;
       msg_crc = CrcInit;
       msg_seq = seq;
+      ml.kind = msg_kind;
+      ml.seq = seq;
+      ml.fs = a.t;
+      msgs_sent.push_back(ml);
+      if (msg_kind == KIND_FOLLOW_UP) begin
+        last_sync16 = int'(seq);
+        if (last_sync_inst >= 0 && insts[last_sync_inst].seq == seq[7:0]) begin
+          mark_rekey(last_sync_inst, seq);
+        end
+      end
       msg_drop    = drop_msg_arm[msg_kind] ||
           (inject_drop_pending && msg_kind == KIND_FOLLOW_UP && seq == inject_seq);
       msg_corrupt = corrupt_msg_arm[msg_kind];
@@ -276,7 +421,7 @@ module wtt_link_bfm
     end
 
     // Follow-up injection into the slots right behind the SYNC
-    if (inject_index >= 0) begin
+    if (inject_index >= 0 && !is_mark) begin
       if (was_idle || (is_msg && msg_kind == KIND_FOLLOW_UP && msg_seq == inject_seq)) begin
         for (int i = 0; i < 4; i++) c[i] = inject_chars[4*inject_index+i];
         inject_index++;
@@ -290,6 +435,52 @@ module wtt_link_bfm
       end
     end
 
+    // Armed character edits, at most one per word
+    for (int r = 0; r < edit_rules.size(); r++) begin
+      edit_log_t   e;
+      int          ci;
+      if (!rule_matches(edit_rules[r], c, k, is_mark, kind, is_msg)) continue;
+      if (edit_rules[r].skip > 0) begin
+        edit_rules[r].skip--;
+        break;
+      end
+      ci = edit_rules[r].char_index;
+      e.fs = a.t;
+      e.original = {c[3], c[2], c[1], c[0]};
+      e.inst = inst;
+      e.mode = edit_rules[r].mode;
+      case (edit_rules[r].mode)
+        EditSet: c[ci] = edit_rules[r].value;
+        EditAdd: c[ci] = c[ci] + edit_rules[r].value;
+        EditSetData: begin
+          c[ci] = edit_rules[r].value;
+          if (ci < 2) a.k[ci] = 1'b0;
+          else b.k[ci-2] = 1'b0;
+        end
+        EditCodeErr: begin
+          if (ci < 2) a.err[ci] = 1'b1;
+          else b.err[ci-2] = 1'b1;
+        end
+        default: begin
+          c = '{CharK28p5, IdleByte1, IdleByte2, IdleByte3};
+          a.k = 2'b01;
+          b.k = 2'b00;
+        end
+      endcase
+      e.changed = {c[3], c[2], c[1], c[0]};
+      edits_done.push_back(e);
+      if (inst >= 0) begin
+        insts[inst].edited = 1'b1;
+        insts[inst].dropped = (edit_rules[r].mode == EditDrop);
+      end
+      edit_rules.delete(r);
+      break;
+    end
+
+    if (inst >= 0) begin
+      insts[inst].wire_word = {c[3], c[2], c[1], c[0]};
+      if (!insts[inst].dropped) a.tag = inst;
+    end
     if (is_msg && msg_index == MsgWords - 1) msg_index = -1;
     a.data = {c[1], c[0]};
     b.data = {c[3], c[2]};
@@ -302,6 +493,7 @@ module wtt_link_bfm
     s.data = tx_data;
     s.k    = tx_k;
     s.err  = 2'b00;
+    s.tag  = -1;
     if (!enabled) begin
       have_held = 1'b0;
     end else if (have_held) begin
@@ -333,34 +525,45 @@ module wtt_link_bfm
     aligned_req = 1'b1;
   endtask
 
-  // Marker detection over the character stream
+  // Sent markers found again in the character stream by their tags
   logic   [7:0] win_char[4];
   logic         win_k   [4];
   logic         win_err [4];
   longint       win_fs  [4];
   int           win_lane[4];
+  int           win_tag [4];
 
-  function automatic void rx_char(logic [7:0] c, logic k, logic err, longint t_e, int lane);
-    wtt_kind_e kind;
-    int        key;
-    for (int i = 0; i < 3; i++) begin
-      win_char[i] = win_char[i+1];
-      win_k[i]    = win_k[i+1];
-      win_err[i]  = win_err[i+1];
-      win_fs[i]   = win_fs[i+1];
-      win_lane[i] = win_lane[i+1];
+  function automatic void rx_char(logic [7:0] c, logic k, logic err, longint t_e, int lane,
+                                  int tag);
+    int     key;
+    int     i;
+    longint fs;
+    for (int j = 0; j < 3; j++) begin
+      win_char[j] = win_char[j+1];
+      win_k[j]    = win_k[j+1];
+      win_err[j]  = win_err[j+1];
+      win_fs[j]   = win_fs[j+1];
+      win_lane[j] = win_lane[j+1];
+      win_tag[j]  = win_tag[j+1];
     end
     win_char[3] = c;
     win_k[3]    = k;
     win_err[3]  = err;
     win_fs[3]   = t_e;
     win_lane[3] = lane;
-    if (win_k[0] && win_char[0] == CharK28p5 && !win_k[1] &&
-        (win_char[1] == TypeSync || win_char[1] == TypeDelayReq) &&
+    win_tag[3]  = tag;
+    if (win_tag[0] < 0) return;
+    i = win_tag[0];
+    fs = win_fs[0] + longint'(win_lane[0]) * CharFs - longint'(bitslip) * BitFs;
+    insts[i].rx_fs = fs;
+    insts[i].rx_bitslip = bitslip;
+    insts[i].rx_lane = win_lane[0];
+
+    // The marker as it was sent, arrived with no code error
+    if (!insts[i].edited && win_k[0] && !win_k[1] &&
         !(win_err[0] || win_err[1] || win_err[2] || win_err[3])) begin
-      kind = (win_char[1] == TypeSync) ? KIND_SYNC : KIND_DELAY_REQ;
-      key = key_of(kind, {win_char[2], win_char[3]});
-      rx_mark_fs[key] = win_fs[0] + longint'(win_lane[0]) * CharFs - longint'(bitslip) * BitFs;
+      key = key_of(insts[i].kind, insts[i].seq16);
+      rx_mark_fs[key] = fs;
       rx_mark_bitslip[key] = bitslip;
       rx_mark_lane[key] = win_lane[0];
       rx_markers++;
@@ -378,6 +581,8 @@ module wtt_link_bfm
     logic   [15:0] pair_data;
     logic   [ 1:0] pair_k;
     logic   [ 1:0] pair_err;
+    int            tag0;
+    int            tag1;
     have_prev = 1'b0;
     for (int i = 0; i < 4; i++) begin
       win_char[i] = '0;
@@ -385,6 +590,7 @@ module wtt_link_bfm
       win_err[i]  = 1'b0;
       win_fs[i]   = 0;
       win_lane[i] = 0;
+      win_tag[i]  = -1;
     end
     forever begin
       while (queue_slots.size() == 0) @(slot_pushed);
@@ -400,11 +606,15 @@ module wtt_link_bfm
         pair_data = cur.data;
         pair_k    = cur.k;
         pair_err  = cur.err;
+        tag0      = cur.tag;
+        tag1      = -1;
       end else begin
         t_e       = prev.t + CharFs + base;
         pair_data = {cur.data[7:0], prev.data[15:8]};
         pair_k    = {cur.k[0], prev.k[1]};
         pair_err  = {cur.err[0], prev.err[1]};
+        tag0      = -1;
+        tag1      = cur.tag;
       end
       prev = cur;
 
@@ -426,8 +636,8 @@ module wtt_link_bfm
       rx_clk = 1'b1;
       last_rx_rise_fs = t_e;
       if (aligned_req) begin
-        rx_char(pair_data[7:0], pair_k[0], pair_err[0], t_e, 0);
-        rx_char(pair_data[15:8], pair_k[1], pair_err[1], t_e, 1);
+        rx_char(pair_data[7:0], pair_k[0], pair_err[0], t_e, 0, tag0);
+        rx_char(pair_data[15:8], pair_k[1], pair_err[1], t_e, 1, tag1);
       end
     end
   end

@@ -1,5 +1,5 @@
 // =============================================================================
-// wtt_ref_pkg.sv : reference model of the exchange arithmetic
+// wtt_ref_pkg.sv : reference model of the exchange
 // =============================================================================
 
 package wtt_ref_pkg;
@@ -120,6 +120,41 @@ package wtt_ref_pkg;
   // ===========================================================================
   // Link words
   // ===========================================================================
+
+  // Marker check character over type and the low eight bits of the number
+  localparam logic [7:0] RefMarkerKey = 8'h5A;
+
+  function automatic logic [7:0] ref_marker_check(logic [7:0] type_code, logic [7:0] seq);
+    return type_code ^ seq ^ RefMarkerKey;
+  endfunction
+
+  // Verdict on one received word by its own four characters: 0 when it is
+  // not a marker, 1 when it is a marker that passes its check, 2 when it is a
+  // marker that fails it
+  function automatic int ref_marker_verdict(logic [31:0] word);
+    logic [7:0] type_code;
+    type_code = word[15:8];
+    if (word[7:0] != CharK28p5) return 0;
+    if (type_code != TypeSync && type_code != TypeDelayReq) return 0;
+    return (word[31:24] == ref_marker_check(type_code, word[23:16])) ? 1 : 2;
+  endfunction
+
+  // DELAY_RESP number: the latest SYNC number sent on the port whose low
+  // eight bits equal the DELAY_REQ's number
+  function automatic logic [15:0] ref_resp_seq(logic [15:0] last_sent, logic [7:0] seq);
+    logic [7:0] back;
+    back = last_sent[7:0] - seq;
+    return last_sent - 16'(back);
+  endfunction
+
+  // Core word classes seen by the message receiver
+  function automatic bit ref_is_core(logic [7:0] type_code);
+    return type_code[7:4] == 4'hE;
+  endfunction
+
+  function automatic bit ref_is_header(logic [7:0] type_code);
+    return type_code == TypeFollowUp || type_code == TypeDelayResp;
+  endfunction
 
   function automatic logic [15:0] crc16_byte(logic [15:0] crc, logic [7:0] data);
     logic [15:0] c;

@@ -602,6 +602,14 @@
     if (check_truth) truth_check(r);
   endfunction
 
+  // A DELAY_REQ's 8-bit number is extended from the SYNCs sent the other way
+  always @(posedge clk_s) begin
+    g_link[0].u_sm.peer_sync16 = g_link[0].u_ms.last_sync16;
+    g_link[0].u_ms.peer_sync16 = g_link[0].u_sm.last_sync16;
+    g_link[1].u_sm.peer_sync16 = g_link[1].u_ms.last_sync16;
+    g_link[1].u_ms.peer_sync16 = g_link[1].u_sm.last_sync16;
+  end
+
   // Records count only while the node's clock domain is out of reset
   always @(posedge clk_s) begin
     if (u_s.rec_valid && u_s.rst_n) check_record(u_s.rec);

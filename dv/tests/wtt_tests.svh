@@ -922,6 +922,11 @@ initial begin
     run_fault_test(test_name, 1'b0, known_fault);
     test_known |= known_fault;
   end
+  begin
+    bit known_marker;
+    run_marker_test(test_name, 1'b0, known_marker);
+    test_known |= known_marker;
+  end
   if (!test_known) begin
     fail($sformatf("unknown test %s", test_name));
     finish_test();
@@ -985,4 +990,17 @@ initial begin : fault_tests
   wait (test_started);
   run_fault_test(test_name, 1'b1, known_fault);
   if (known_fault) finish_test();
+end
+
+// ===========================================================================
+// Marker protection tests
+// ===========================================================================
+
+`include "wtt_tests_marker.svh"
+
+initial begin : marker_tests
+  bit known_marker;
+  wait (test_started);
+  run_marker_test(test_name, 1'b1, known_marker);
+  if (known_marker) finish_test();
 end

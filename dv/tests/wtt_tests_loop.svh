@@ -1062,7 +1062,7 @@
   endtask
 
   // ===========================================================================
-  // marker_bit_error: DELAY_REQ sequence changed, code error on the next K28.5
+  // marker_bit_error: DELAY_REQ number changed, code error on the next K28.5
   // ===========================================================================
 
   bit                        sys_mbe_arm;
@@ -1077,21 +1077,21 @@
     sys_mbe_done = 1'b0;
   end
 
-  // Master receive of port 0: find a DELAY_REQ, flip a bit of its low sequence
-  // character, and flag the code error only on the next word's K28.5
+  // Master receive of port 0: find a DELAY_REQ, flip bit 7 of its number
+  // (byte 1) with no code error there, and flag the code error only on the
+  // next word's K28.5. The check character (byte 2) is left as sent.
   initial begin
     forever begin
       @(posedge rx_clk_m[0]);
       if (!sys_mbe_arm) continue;
       if (pcs_rx_k_m[0] == 2'b01 && pcs_rx_data_m[0] == {TypeDelayReq, CharK28p5}) begin
-        // Lane 0: sequence in the next cycle, next K28.5 in the one after
+        // Lane 0: bytes 1 and 2 in the next cycle, next K28.5 in the one after
         @(negedge rx_clk_m[0]);
         #1;
-        sys_mbe_seq = pcs_rx_data_m[0];
-        sys_mbe_seq_new = {pcs_rx_data_m[0][7:0], pcs_rx_data_m[0][15:8] ^ 8'h80};
-        sys_mbe_seq = {sys_mbe_seq[7:0], sys_mbe_seq[15:8]};
+        sys_mbe_seq = {8'h00, pcs_rx_data_m[0][7:0]};
+        sys_mbe_seq_new = sys_mbe_seq ^ 16'h0080;
         sys_mbe_data = pcs_rx_data_m;
-        sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h8000;
+        sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h0080;
         force pcs_rx_data_m = sys_mbe_data;
         @(negedge rx_clk_m[0]);
         #1;
@@ -1106,23 +1106,24 @@
         sys_mbe_arm = 1'b0;
         sys_mbe_done = 1'b1;
       end else if (pcs_rx_k_m[0][1] && pcs_rx_data_m[0][15:8] == CharK28p5) begin
-        // Lane 1: type and high byte next cycle, then low byte and next K28.5
-        @(posedge rx_clk_m[0]);
+        // Lane 1: type and byte 1 next cycle, then byte 2 and the next K28.5
+        @(negedge rx_clk_m[0]);
+        #1;
         if (!pcs_rx_k_m[0][0] && pcs_rx_data_m[0][7:0] == TypeDelayReq) begin
-          sys_mbe_seq[15:8] = pcs_rx_data_m[0][15:8];
-          @(negedge rx_clk_m[0]);
-          #1;
-          sys_mbe_seq[7:0] = pcs_rx_data_m[0][7:0];
+          sys_mbe_seq = {8'h00, pcs_rx_data_m[0][15:8]};
           sys_mbe_seq_new = sys_mbe_seq ^ 16'h0080;
           sys_mbe_data = pcs_rx_data_m;
-          sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h0080;
-          sys_mbe_err = pcs_rx_code_err_m;
-          sys_mbe_err[0] = 2'b10;
+          sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h8000;
           force pcs_rx_data_m = sys_mbe_data;
-          force pcs_rx_code_err_m = sys_mbe_err;
           @(negedge rx_clk_m[0]);
           #1;
           release pcs_rx_data_m;
+          #1;
+          sys_mbe_err = pcs_rx_code_err_m;
+          sys_mbe_err[0] = 2'b10;
+          force pcs_rx_code_err_m = sys_mbe_err;
+          @(negedge rx_clk_m[0]);
+          #1;
           release pcs_rx_code_err_m;
           sys_mbe_arm = 1'b0;
           sys_mbe_done = 1'b1;
@@ -1137,8 +1138,10 @@
     int unsigned cs1[NumCounts];
     int unsigned cm0[NumCounts];
     int unsigned cm1[NumCounts];
+    logic [31:0] refused0;
+    logic [31:0] refused1;
     longint      start;
-    int unsigned published_new;
+    logic [15:0] seq16;
     watchdog_cycles = 3_000_000;
     xchg_timeout_cycles = 32'd40_000;
     bring_up(0, 2_000_000_000, 2_000_000_000);
@@ -1147,6 +1150,7 @@
     for (int attempt = 0; attempt < 3; attempt++) begin
       read_counts(1'b1, 0, cs0);
       read_counts(1'b0, 0, cm0);
+      u_m.u_apb.read_count(0, 12, refused0);
       sys_mbe_done = 1'b0;
       sys_mbe_arm = 1'b1;
       start = u_m.cycles;
@@ -1155,25 +1159,36 @@
         fail("no DELAY_REQ seen at the master receive");
         return;
       end
-      $display("DELAY_REQ %0d received as %0d with the code error on the next K28.5",
-               sys_mbe_seq, sys_mbe_seq_new);
 
-      // The changed number lies 128 exchanges away, so no record of it is due
-      published_new = rec_count_of.exists(int'(sys_mbe_seq_new)) ?
-          rec_count_of[int'(sys_mbe_seq_new)] : 0;
+      // The full number of the damaged exchange is that of the last SYNC sent
+      // with the same low bits
+      seq16 = ref_resp_seq(16'(g_link[0].u_ms.last_sync16), sys_mbe_seq[7:0]);
+      $display("DELAY_REQ %0d received with number %0d, code error on the next K28.5", seq16,
+               sys_mbe_seq_new);
+
+      // The marker has no code error of its own, so it is refused, not dropped
+      // for a code error, and the IDLE word behind it counts nothing
       wait_cycles(longint'(xchg_timeout_cycles) + 20_000);
       wait_truth(2, 200_000);
       read_counts(1'b1, 0, cs1);
       read_counts(1'b0, 0, cm1);
-      check_count_delta("master code_error", cm0[CountCodeError], cm1[CountCodeError], 1);
-      if (cm1[CountCodeError] - cm0[CountCodeError] > 1) fail("more than one code error counted");
+      u_m.u_apb.read_count(0, 12, refused1);
+      if (refused1 - refused0 != 1) begin
+        fail($sformatf("master marker_refused rose by %0d, expected 1", refused1 - refused0));
+      end
+      if (cm1[CountCodeError] != cm0[CountCodeError]) begin
+        fail($sformatf("master code_error rose by %0d, expected 0",
+                       cm1[CountCodeError] - cm0[CountCodeError]));
+      end
       if (cm1[CountLinkDown] != cm0[CountLinkDown]) fail("the single error took the link down");
+      if (cm1[CountUnknownSeq] != cm0[CountUnknownSeq]) begin
+        fail("the master took the changed DELAY_REQ number");
+      end
       if (cs1[CountUnknownSeq] != cs0[CountUnknownSeq]) begin
         fail("the slave received a DELAY_RESP for a sequence number it never sent");
       end
       check_count_delta("slave timeout", cs0[CountTimeout], cs1[CountTimeout], 1);
-      if (seq_published(sys_mbe_seq)) fail("the exchange of the damaged DELAY_REQ was published");
-      if ((rec_count_of.exists(int'(sys_mbe_seq_new)) ? rec_count_of[int'(sys_mbe_seq_new)] : 0) !=
-          published_new) fail("a false exchange was published");
+      if (cs1[CountTimeout] - cs0[CountTimeout] > 1) fail("more than one exchange timed out");
+      if (seq_published(seq16)) fail("the exchange of the damaged DELAY_REQ was published");
     end
   endtask

@@ -1727,46 +1727,82 @@
   endtask
 
   // ===========================================================================
-  // xchg_marker_seq_double_error: SYNC n lost, SYNC n+1 received as n (residual)
+  // xchg_marker_seq_double_error: SYNC n lost, SYNC n+1 changed into n
   // ===========================================================================
 
-  // The second SYNC's sequence characters are rewritten on the link with no
-  // code error, as two bit errors that keep the code and disparity valid would
+  // SYNC n is lost to a code error. Byte 1 of SYNC n+1 is rewritten to n with
+  // no code error, as two bit errors in one character that keep the code and
+  // disparity valid would, and its check character stays that of n+1.
   task automatic xg_double_error(output logic [15:0] n);
     /*verilator no_inline_task*/
-    logic [15:0] n1;
-    int          idx;
-    longint      errored;
+    logic [7:0] n8;
+    longint     errored;
+    int         edits0;
+    longint     start;
     errored = lk_stat(0, 5);
+    n8 = 8'(g_link[0].u_ms.last_sync16 + 1);
+    n = 16'(g_link[0].u_ms.last_sync16 + 1);
+    edits0 = g_link[0].u_ms.edits_done.size();
     lk_arm(0, 3, KIND_SYNC);
-    xg_next_sync(n, idx);
+    g_link[0].u_ms.arm_edit(TargetSync, 2, EditSet, n8, int'(n8 + 8'd1));
+    start = u_m.cycles;
+    while (g_link[0].u_ms.edits_done.size() == edits0) begin
+      @(posedge clk_m);
+      if (u_m.cycles - start > 200_000) begin
+        fail("SYNC n+1 was never sent");
+        return;
+      end
+    end
     if (lk_stat(0, 5) == errored) fail("SYNC n was not damaged");
-    xg_next_sync(n1, idx);
-    if (idx >= 0) xg_put(0, idx, xg_core_word(TypeSync, n[15:8], n[7:0]));
-    $display("SYNC %0d lost, SYNC %0d received as %0d", n, n1, n);
+    $display("SYNC %0d lost, SYNC %0d received as %h", n, n + 16'd1,
+             g_link[0].u_ms.edits_done[edits0].changed);
+  endtask
+
+  // Both SYNCs give no timing event, so neither exchange completes. The
+  // record checks also match each record's t2 to its own SYNC's arrival.
+  task automatic xg_double_error_check(output logic [15:0] n, input longint interval,
+                                       input longint timeout);
+    /*verilator no_inline_task*/
+    int unsigned c0[NumCounts];
+    int unsigned c1[NumCounts];
+    logic [31:0] refused0;
+    logic [31:0] refused1;
+    longint      start;
+    read_counts(1'b1, 0, c0);
+    u_s.u_apb.read_count(0, 12, refused0);
+    xg_double_error(n);
+    start = u_m.cycles;
+    while (!seq_published(n + 16'd2) && u_m.cycles - start < 2 * interval + 80_000) begin
+      @(posedge clk_m);
+    end
+    wait_cycles(timeout);
+    read_counts(1'b1, 0, c1);
+    u_s.u_apb.read_count(0, 12, refused1);
+    xg_delta("slave", "code_error", c0[CountCodeError], c1[CountCodeError], 1);
+    xg_delta("slave", "marker_refused", refused0, refused1, 1);
+    xg_delta("slave", "rtt_bad", c0[CountRttBad], c1[CountRttBad], 0);
+    xg_delta("slave", "unknown_seq", c0[CountUnknownSeq], c1[CountUnknownSeq], 0);
+    xg_delta("slave", "timeout", c0[CountTimeout], c1[CountTimeout], 2);
+    if (seq_published(n)) fail($sformatf("exchange %0d was published without its SYNC", n));
+    if (seq_published(n + 16'd1)) begin
+      fail($sformatf("exchange %0d was published from a changed SYNC", n + 16'd1));
+    end
+    if (!seq_published(n + 16'd2)) fail($sformatf("exchange %0d was not published", n + 16'd2));
   endtask
 
   task automatic test_xchg_marker_seq_double_error(int unsigned sync_log2);
     /*verilator no_inline_task*/
-    int unsigned c0[NumCounts];
-    int unsigned c1[NumCounts];
     logic [15:0] n;
     logic [31:0] status;
-    longint      prev_offset;
-    longint      rec_fs;
-    longint      next_fs;
-    longint      excess;
-    longint      half;
     int          steps;
-    int          loads;
     int          settled;
     longint      start;
     longint      interval;
     longint      longer;
     interval = longint'(1) << sync_log2;
     longer = interval - (longint'(1) << 14);
-    half = (interval / 2) * PeriodLsb;
     xg_setup(64'd1_000_000_000, 32'd4000, 2_500_000 + 16 * longer);
+    check_truth = 1'b1;
     wait_recs(1, 100_000);
     if (sync_log2 != 14) begin
       u_m.u_apb.wr(RegSyncCfg, sync_log2);
@@ -1775,24 +1811,16 @@
     end
     $display("sync interval 2^%0d cycles", sync_log2);
 
-    // Interval above the round trip: the round-trip check discards it. The
-    // timeout keeps entry n open until SYNC n+1 arrives.
+    // Short RTT_MAX first. The timeout keeps entry n open until SYNC n+1
+    // arrives.
     u_s.u_apb.wr(RegXchgTimeout, 32'(interval + 3616));
     rtt_max_ns = 32'd5_000;
     u_s.u_apb.wr(RegRttMax, rtt_max_ns);
     wait_recs(1, 40_000 + longer);
-    read_counts(1'b1, 0, c0);
-    xg_double_error(n);
-    wait_cycles(6000);
-    read_counts(1'b1, 0, c1);
-    xg_delta("slave", "rtt_bad", c0[CountRttBad], c1[CountRttBad], 1);
-    xg_delta("slave", "code_error", c0[CountCodeError], c1[CountCodeError], 1);
-    xg_delta("slave", "unknown_seq", c0[CountUnknownSeq], c1[CountUnknownSeq], 0);
-    if (seq_published(n)) fail("the mixed exchange was published with a short round trip");
+    xg_double_error_check(n, interval, interval + 3616);
 
-    // 20 us fibers and an RTT_MAX that passes the round trip plus one interval.
-    // At S = 14 that is just over twice the round trip, which is above the
-    // interval.
+    // 20 us fibers and an RTT_MAX that would pass the round trip plus one
+    // interval, so only the check character keeps the records apart
     for (int id = 0; id < 2; id++) begin
       longint tx_lat;
       longint rx_lat;
@@ -1811,7 +1839,7 @@
     u_s.u_apb.wr(RegRttMax, rtt_max_ns);
     xg_servo_phase(600_000 + 6 * longer, sync_log2);
 
-    // The mixed record must meet a settled phase loop, so four records in a
+    // The changed SYNC must meet a settled phase loop, so four records in a
     // row are first seen in PHASE
     start = u_m.cycles;
     settled = 0;
@@ -1824,44 +1852,12 @@
         return;
       end
     end
-    prev_offset = recs[$].offset;
-    read_counts(1'b1, 0, c0);
     steps = xg_step_fs.size();
-    check_truth = 1'b0;
-    xg_double_error(n);
-    start = u_m.cycles;
-    while (!seq_published(n) && u_m.cycles - start < 80_000) @(posedge clk_m);
-    if (!seq_published(n)) begin
-      fail("the mixed exchange was not published with a long round trip");
-      return;
-    end
-    rec_fs = xg_rec_time(n);
-    if (u_s.u_dut.servo_regs_status.state != SERVO_PHASE) fail("servo not in PHASE at the mixed record");
-    wait_cycles(100);
-    if (u_s.u_dut.servo_regs_status.state != SERVO_PHASE) fail("servo left PHASE on the mixed record");
-    wait_recs(1, 60_000 + longer);
-    next_fs = xg_rec_fs[$];
-    check_truth = 1'b1;
-    excess = recs[$-1].offset - prev_offset;
-    if (recs[$-1].seq != n) excess = 0;
-    loads = xg_loads_between(rec_fs, rec_fs + 60 * PeriodFs);
+    xg_double_error_check(n, interval, interval + 43_616);
     u_s.u_apb.rd(RegStatus, status);
-    read_counts(1'b1, 0, c1);
-    $display("mixed record %0d: offset %0d LSB above the previous one (half interval %0d)", n,
-             excess, half);
-    if (excess < half - half / 10 || excess > half + half / 10) begin
-      fail("offset error of the mixed record is not about half an interval");
-    end
-    if (xg_step_fs.size() != steps) fail("the mixed record caused a step");
-    foreach (xg_dac_fs[i]) begin
-      if (xg_dac_fs[i] > rec_fs - 20_000 * PeriodFs && xg_dac_fs[i] < next_fs + 100 * PeriodFs) begin
-        $display("dac_load %0d cycles after the mixed record", (xg_dac_fs[i] - rec_fs) / PeriodFs);
-      end
-    end
-    $display("next record %0d cycles after the mixed record, servo state %0d",
-             (next_fs - rec_fs) / PeriodFs, status[14:12]);
-    if (loads != 0) fail($sformatf("%0d DAC loads after the mixed record", loads));
-    xg_delta("slave", "rtt_bad", c0[CountRttBad], c1[CountRttBad], 0);
+    if (status[14:12] != 3'(SERVO_PHASE)) fail("servo left PHASE after the changed SYNC");
+    if (xg_step_fs.size() != steps) fail("the changed SYNC caused a step");
+    check_apb_record();
   endtask
 
   // ===========================================================================
