@@ -1173,9 +1173,9 @@ error invalid are ignored. Every frequency update, in any state and with
 SERVO_EN either way, is latched into FREQ_ERROR.
 
 Every published exchange record is old, coarse or valid as defined in the
-following table, and a valid record can also be large. abs() is the exact
-magnitude, so abs(-2^31) is 2^31. Comparisons against thresholds are
-strict in both directions.
+following table, and a valid record can also be inside or large. abs() is
+the exact magnitude, so abs(-2^31) is 2^31. Comparisons against thresholds
+are strict in both directions.
 
 ======  ==========================================================
 Class   Condition
@@ -1183,6 +1183,7 @@ Class   Condition
 old     The record's local epoch differs from the current epoch
 coarse  Not old, and the record's coarse flag is set
 valid   Not old, and the coarse flag is clear
+inside  Valid, offset_wide clear, and abs(offset) < PHASE_THRESH
 large   Valid, and offset_wide is set or abs(offset) > STEP_THRESH
 ======  ==========================================================
 
@@ -1201,7 +1202,7 @@ State     Code  Activity
 ========  ====  ===================================================================
 IDLE      0     SERVO_EN low, or waiting for the slave port and its frequency error
 FREQ      1     Frequency loop on every frequency update
-STEP      2     Frequency loop, and the first valid record decides on a step
+STEP      2     Frequency loop, and the first valid record steps unless inside
 PHASE     3     Phase loop on every valid record that is not large
 HOLDOVER  4     Word held at the integrator, no loop updates
 ========  ====  ===================================================================
@@ -1247,11 +1248,11 @@ The following table gives every transition.
 | STEP              | Frequency update              | STEP         | Frequency loop step,          |
 |                   |                               |              | frequency unlock counting     |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| STEP              | Valid record, not large       | PHASE        | Integrator loaded from the    |
+| STEP              | Valid record, inside          | PHASE        | Integrator loaded from the    |
 |                   |                               |              | word, record used as first    |
 |                   |                               |              | phase update                  |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| STEP              | Valid record, large           | STEP         | Step request by -offset,      |
+| STEP              | Valid record, not inside      | STEP         | Step request by -offset,      |
 |                   |                               |              | state held until done or      |
 |                   |                               |              | refused                       |
 +-------------------+-------------------------------+--------------+-------------------------------+
@@ -1301,8 +1302,17 @@ On leaving HOLDOVER the servo goes to STEP with FREQ_LOCK set when port s's
 frequency error is valid and abs(y) < FREQ_THRESH in the leaving cycle, and
 to FREQ with FREQ_LOCK low otherwise. Counters clear. In STEP a coarse or
 old record is ignored and counts no miss. In FREQ records are ignored. A
-large record in STEP and the direct entry from STEP to PHASE clear no
+record that steps in STEP and the direct entry from STEP to PHASE clear no
 counters, so freq_bad keeps counting across them.
+
+STEP decides against PHASE_THRESH rather than STEP_THRESH, so the phase
+loop starts either right after a step or on an offset already inside the
+lock threshold. Entering PHASE on a larger offset is avoided because the
+proportional term turns the offset into a frequency error in proportion to
+PHASE_KP, and at short intervals a few nanoseconds ask more than the DDMTD
+can follow with its fine phase valid (section 13.10). The records would then
+turn coarse and the frequency error would pass FREQ_UNLOCK, so the servo
+would fall back to FREQ. A step in PHASE still needs step_run large records.
 
 A link loss or a change of the slave port is seen by the check of the
 cycle in which it happens, and is kept for a later check only when the
@@ -1456,6 +1466,40 @@ unlock_run      4
 step_run        4
 MISSED_RUN      8
 ==============  ===================  ====================================
+
+13.10 Phase-Loop Gain Limits
+----------------------------
+
+Let Kp and Ki be the phase-loop gains in codes per LSB (mant / 2^(shift +
+16)) and g the oscillator gain in units of 2^-40 per code. One phase update
+then removes the fractions
+
+   a = Kp x g x 1.875 x 2^(S-24),  b = Ki x g x 1.875 x 2^(S-24)
+
+of the reported offset from the offset and from the integrated frequency.
+The reset gains give a = 0.140 and b = 0.0100 with the reference
+oscillator, and the rule of section 13.9 keeps both exactly at every S,
+because it changes the gains by the same power of two as the interval.
+
+The frequency error that the phase loop asks of the oscillator is about
+a x offset / 2^S cycles. It must stay inside the range in which the DDMTD
+keeps its fine phase valid, which is about phase_tol / 2^28 at N = 16384
+(0.95 ppm for the reset phase_tol of 255). At S = 14 the reset gains follow
+offsets up to about 200 ps with fine records, and PHASE is entered only
+inside PHASE_THRESH (section 13.3). Beyond that range the records turn
+coarse, the phase loop stops, and the servo falls back to FREQ or to
+HOLDOVER.
+
+Phase lock within 300 exchanges is specified for the reset values of
+PHASE_KP and PHASE_KI with the shifts of section 13.9, for S from 14 to 17,
+with the reference oscillator. Other phase-loop gains and longer intervals
+are outside the specification. Larger gains ask more frequency per offset
+and, at S = 14 over 10 km, where a record reaches the servo three to four
+intervals after its SYNC, leave little stability margin. Smaller gains
+slow the lock. At S above 17 the frequency error left at the transfer
+drives the offset by that error times the interval, which reaches
+STEP_THRESH before the integrator has removed it unless the error is below
+about 0.1 ppm at S = 24.
 
 14 PPS and Events
 =================

@@ -322,12 +322,16 @@ module wtt_servo
   assign freq_decide = (seq_q == SEQ_FRQ_DECIDE);
 
   // record in STEP or PHASE
+  // STEP steps on every record outside PHASE_THRESH, not only on a large one,
+  // so that the phase loop never starts on an offset that its proportional
+  // term would turn into a frequency error beyond the DDMTD's fine-phase range.
   assign large_next = large_q_flag ? count_up(large_q) : '0;
-  assign record_step = record_decide && large_q_flag && ((state_q == SERVO_STEP) || run_reached(
+  assign record_step = record_decide && ((state_q == SERVO_STEP) ? !below_lock_q
+                                         : large_q_flag && run_reached(
       large_next, regs_servo_cfg.step_run
   ));
-  assign record_to_phase = record_decide && (state_q == SERVO_STEP) && !large_q_flag;
-  assign record_update = record_decide && !large_q_flag;
+  assign record_to_phase = record_decide && (state_q == SERVO_STEP) && below_lock_q;
+  assign record_update = record_decide && ((state_q == SERVO_STEP) ? below_lock_q : !large_q_flag);
   assign phase_ok_next = below_lock_q ? count_up(record_to_phase ? '0 : phase_ok_q) : '0;
   assign phase_bad_next = above_unlock_q ? count_up(phase_bad_q) : '0;
 

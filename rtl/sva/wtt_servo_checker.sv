@@ -21,10 +21,33 @@ module wtt_servo_checker
     input logic                              step_pending_q,
     input logic                              servo_tb_step_valid,
     input logic                              tb_servo_step_done,
-    input logic                              tb_servo_step_refused
+    input logic                              tb_servo_step_refused,
+    input logic             [          31:0] cfg_phase_thresh,
+    input logic             [          31:0] cfg_freq_unlock_thresh,
+    input logic             [           7:0] cfg_unlock_run,
+    input logic                              work_wide,
+    input wtt_interval_t                     work_offset,
+    input wtt_freq_t                         frq_work_q,
+    input logic             [           7:0] freq_bad_q,
+    input logic                              calc_done,
+    input logic             [IntegWidth-1:0] calc_integ_result,
+    input logic             [IntegWidth-1:0] calc_out_result,
+    input logic             [IntegWidth-1:0] calc_operand_integ,
+    input logic                              calc_operand_neg,
+    input logic             [          39:0] calc_delta_mag,
+    input logic             [          39:0] calc_prop_mag
 );
 
   localparam int unsigned IntegFracWidth = IntegWidth - DacWidth;
+  localparam longint IntegMax = (longint'(1) << IntegWidth) - 1;
+
+  function automatic longint clamp_integ(input longint value);
+    return (value < 0) ? 0 : (value > IntegMax) ? IntegMax : value;
+  endfunction
+
+  function automatic longint run_of(input logic [7:0] run);
+    return (run == '0) ? 1 : longint'(run);
+  endfunction
 
   // ===========================================================================
   // State and flags
@@ -49,8 +72,81 @@ module wtt_servo_checker
     state_q inside {SERVO_STEP, SERVO_PHASE} |-> freq_lock_q);
 
   // ===========================================================================
+  // Entry to PHASE and fall back to FREQ
+  // ===========================================================================
+
+  // record offset as the compare saw it, two cycles before the state moves
+  logic record_inside;
+  logic freq_above_unlock;
+
+  assign record_inside = !work_wide && (work_offset != {1'b1, {(IntervalWidth - 1) {1'b0}}})
+                       && ((work_offset[IntervalWidth-1] ? -work_offset : work_offset)
+                           < wtt_interval_t'(cfg_phase_thresh));
+  assign freq_above_unlock = (frq_work_q[FreqWidth-1] ? -longint'(signed'(frq_work_q))
+                                                      : longint'(frq_work_q))
+                           > longint'(cfg_freq_unlock_thresh);
+
+  a_phase_from_step :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SERVO_PHASE && $past(
+      state_q
+  ) != SERVO_PHASE |-> $past(
+      state_q
+  ) == SERVO_STEP);
+
+  // PHASE starts after a step, or on a record inside PHASE_THRESH
+  a_phase_entry_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SERVO_PHASE && $past(
+      state_q
+  ) == SERVO_STEP |-> $past(
+      tb_servo_step_done
+  ) || $past(
+      record_inside, 2
+  ));
+
+  // back to FREQ from PHASE only at the end of a run above FREQ_UNLOCK
+  a_phase_to_freq_unlock :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == SERVO_FREQ && $past(
+      state_q
+  ) == SERVO_PHASE |-> $past(
+      freq_above_unlock, 2
+  ) && longint'($past(
+      freq_bad_q
+  )) + 1 >= run_of(
+      $past(cfg_unlock_run)
+  ));
+
+  // ===========================================================================
   // Integrator and DAC word
   // ===========================================================================
+
+  // A loop step moves the integrator from I towards I + dI and no further,
+  // and the output is exactly the clamped I' + P, so no sum wraps.
+  longint integ_before;
+  longint integ_after;
+  longint integ_target;
+  longint out_expected;
+
+  assign integ_before = longint'(calc_operand_integ);
+  assign integ_after  = longint'(calc_integ_result);
+
+  always_comb begin
+    if (calc_operand_neg) begin
+      integ_target = clamp_integ(integ_before - longint'(calc_delta_mag));
+      out_expected = clamp_integ(integ_after - longint'(calc_prop_mag));
+    end else begin
+      integ_target = clamp_integ(integ_before + longint'(calc_delta_mag));
+      out_expected = clamp_integ(integ_after + longint'(calc_prop_mag));
+    end
+  end
+
+  a_integ_towards_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    calc_done |-> (calc_operand_neg ? (integ_after <= integ_before && integ_after >= integ_target)
+                                    : (integ_after >= integ_before && integ_after <= integ_target)));
+
+  a_out_clamped_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    calc_done |-> longint'(calc_out_result) == out_expected);
 
   // the word is the output's integer part, or the integrator's in holdover
   a_word_from_output :
@@ -102,19 +198,33 @@ endmodule
 bind wtt_servo wtt_servo_checker #(
     .IntegWidth(IntegWidth)
 ) u_servo_checker (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .regs_servo_en        (regs_servo_en),
-    .regs_servo_dac_manual(regs_servo_dac_manual),
-    .state_q              (state_q),
-    .freq_lock_q          (freq_lock_q),
-    .phase_lock_q         (phase_lock_q),
-    .integ_q              (integ_q),
-    .out_q                (out_q),
-    .dac_word             (dac_word),
-    .dac_load             (dac_load),
-    .step_pending_q       (step_pending_q),
-    .servo_tb_step_valid  (servo_tb_step_valid),
-    .tb_servo_step_done   (tb_servo_step_done),
-    .tb_servo_step_refused(tb_servo_step_refused)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .regs_servo_en         (regs_servo_en),
+    .regs_servo_dac_manual (regs_servo_dac_manual),
+    .state_q               (state_q),
+    .freq_lock_q           (freq_lock_q),
+    .phase_lock_q          (phase_lock_q),
+    .integ_q               (integ_q),
+    .out_q                 (out_q),
+    .dac_word              (dac_word),
+    .dac_load              (dac_load),
+    .step_pending_q        (step_pending_q),
+    .servo_tb_step_valid   (servo_tb_step_valid),
+    .tb_servo_step_done    (tb_servo_step_done),
+    .tb_servo_step_refused (tb_servo_step_refused),
+    .cfg_phase_thresh      (regs_servo_cfg.phase_thresh),
+    .cfg_freq_unlock_thresh(regs_servo_cfg.freq_unlock_thresh),
+    .cfg_unlock_run        (regs_servo_cfg.unlock_run),
+    .work_wide             (work_wide),
+    .work_offset           (work_offset),
+    .frq_work_q            (frq_work_q),
+    .freq_bad_q            (freq_bad_q),
+    .calc_done             (calc_done),
+    .calc_integ_result     (calc_integ_result),
+    .calc_out_result       (calc_out_result),
+    .calc_operand_integ    (u_calc.integ_q),
+    .calc_operand_neg      (u_calc.neg_q),
+    .calc_delta_mag        (u_calc.delta_mag_q),
+    .calc_prop_mag         (u_calc.prop_mag_q)
 );
