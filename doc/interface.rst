@@ -1307,12 +1307,8 @@ counters, so freq_bad keeps counting across them.
 
 STEP decides against PHASE_THRESH rather than STEP_THRESH, so the phase
 loop starts either right after a step or on an offset already inside the
-lock threshold. Entering PHASE on a larger offset is avoided because the
-proportional term turns the offset into a frequency error in proportion to
-PHASE_KP, and at short intervals a few nanoseconds ask more than the DDMTD
-can follow with its fine phase valid (section 13.10). The records would then
-turn coarse and the frequency error would pass FREQ_UNLOCK, so the servo
-would fall back to FREQ. A step in PHASE still needs step_run large records.
+lock threshold. Section 13.10 gives the reason. A step in PHASE still
+needs step_run large records.
 
 A link loss or a change of the slave port is seen by the check of the
 cycle in which it happens, and is kept for a later check only when the
@@ -1482,13 +1478,14 @@ oscillator, and the rule of section 13.9 keeps both exactly at every S,
 because it changes the gains by the same power of two as the interval.
 
 The frequency error that the phase loop asks of the oscillator is about
-a x offset / 2^S cycles. It must stay inside the range in which the DDMTD
-keeps its fine phase valid, which is about phase_tol / 2^28 at N = 16384
-(0.95 ppm for the reset phase_tol of 255). At S = 14 the reset gains follow
-offsets up to about 200 ps with fine records, and PHASE is entered only
-inside PHASE_THRESH (section 13.3). Beyond that range the records turn
-coarse, the phase loop stops, and the servo falls back to FREQ or to
-HOLDOVER.
+a x offset / (2^S x 1.875 ns). It must stay inside the range in which the
+DDMTD keeps its fine phase valid, which is about phase_tol / 2^28 at
+N = 16384 (0.95 ppm for the reset phase_tol of 255). At S = 14 the reset
+gains stay inside it for offsets up to about 200 ps, while a few
+nanoseconds ask several ppm. STEP therefore steps on every record outside
+PHASE_THRESH (section 13.3). Beyond the range the records turn coarse and
+no longer move the word, and the servo leaves PHASE by HOLDOVER after
+MISSED_RUN misses, or by FREQ when the frequency error passes FREQ_UNLOCK.
 
 Phase lock within 300 exchanges is specified for the reset values of
 PHASE_KP and PHASE_KI with the shifts of section 13.9, for S from 14 to 17,
