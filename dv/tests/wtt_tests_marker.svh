@@ -217,6 +217,7 @@
   // ===========================================================================
 
   logic [15:0] mk_tx_first;
+  logic        mk_tx_first_k;
   bit          mk_tx_phase;
   logic [31:0] mk_tx_prev;
   longint      mk_tx_sync_fs;
@@ -229,6 +230,7 @@
   initial begin
     mk_tx_phase        = 1'b0;
     mk_tx_first        = '0;
+    mk_tx_first_k      = 1'b0;
     mk_tx_prev         = '0;
     mk_tx_sync_fs      = 0;
     mk_tx_skipped      = 1'b0;
@@ -279,9 +281,10 @@
     if (pcs_tx_k_m[0][0] && pcs_tx_data_m[0][7:0] == CharK28p5) mk_tx_phase = 1'b0;
     if (!mk_tx_phase) begin
       mk_tx_first = pcs_tx_data_m[0];
+      mk_tx_first_k = pcs_tx_k_m[0][0];
       mk_tx_phase = 1'b1;
     end else begin
-      mk_tx_word({pcs_tx_data_m[0], mk_tx_first}, mk_tx_first[7:0] == CharK28p5);
+      mk_tx_word({pcs_tx_data_m[0], mk_tx_first}, mk_tx_first_k && mk_tx_first[7:0] == CharK28p5);
       mk_tx_phase = 1'b0;
     end
   end
@@ -419,6 +422,7 @@
     int unsigned cs1[MkCounts];
     int unsigned cm0[MkCounts];
     int unsigned cm1[MkCounts];
+    int unsigned cs_first[MkCounts];
     logic [7:0]  v;
     logic [7:0]  n;
     int          damaged[int];
@@ -432,6 +436,7 @@
     mk_setup(64'd1_000_000_000, 32'd40_000, 1_600_000);
     mk_read_counts(1'b1, cs0);
     mk_read_counts(1'b0, cm0);
+    cs_first = cs0;
     from_fs = longint'($time);
     cases = 0;
 
@@ -499,9 +504,10 @@
     wait_cycles(longint'(xchg_timeout_cycles) + 3 * MkInterval);
     mk_read_counts(1'b1, cs1);
     mk_check_exchanges(from_fs, last_fs, damaged);
-    mk_delta("slave", CountSlotReuse, cs0[CountSlotReuse], cs1[CountSlotReuse], 0);
-    mk_delta("slave", CountRttBad, cs0[CountRttBad], cs1[CountRttBad], 0);
-    mk_delta("slave", CountEpochBad, cs0[CountEpochBad], cs1[CountEpochBad], 0);
+    mk_delta("slave", CountSlotReuse, cs_first[CountSlotReuse], cs1[CountSlotReuse], 0);
+    mk_delta("slave", CountRttBad, cs_first[CountRttBad], cs1[CountRttBad], 0);
+    mk_delta("slave", CountEpochBad, cs_first[CountEpochBad], cs1[CountEpochBad], 0);
+    mk_delta("slave", CountTimeout, cs_first[CountTimeout], cs1[CountTimeout], damaged.size());
     $display("%0d single-character cases, %0d records judged", cases, mk_judged);
     if (cases != 48) fail($sformatf("%0d cases run, expected 48", cases));
   endtask
