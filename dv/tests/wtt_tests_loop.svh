@@ -1166,19 +1166,20 @@
       $display("DELAY_REQ %0d received with number %0d, code error on the next K28.5", seq16,
                sys_mbe_seq_new);
 
-      // The code error of the next K28.5 drops the marker before its check
-      // is judged, so it counts code_error once and marker_refused not at all
+      // The marker's own characters carry no code error, so the damaged
+      // K28.5 behind it refuses it (marker_refused) and counts no code_error,
+      // because the IDLE word it starts is no core word
       wait_cycles(longint'(xchg_timeout_cycles) + 20_000);
       wait_truth(2, 200_000);
       read_counts(1'b1, 0, cs1);
       read_counts(1'b0, 0, cm1);
       u_m.u_apb.read_count(0, 12, refused1);
-      if (cm1[CountCodeError] - cm0[CountCodeError] != 1) begin
-        fail($sformatf("master code_error rose by %0d, expected 1",
-                       cm1[CountCodeError] - cm0[CountCodeError]));
+      if (refused1 - refused0 != 1) begin
+        fail($sformatf("master marker_refused rose by %0d, expected 1", refused1 - refused0));
       end
-      if (refused1 != refused0) begin
-        fail($sformatf("master marker_refused rose by %0d, expected 0", refused1 - refused0));
+      if (cm1[CountCodeError] != cm0[CountCodeError]) begin
+        fail($sformatf("master code_error rose by %0d, expected 0",
+                       cm1[CountCodeError] - cm0[CountCodeError]));
       end
       if (cm1[CountLinkDown] != cm0[CountLinkDown]) fail("the single error took the link down");
       if (cm1[CountUnknownSeq] != cm0[CountUnknownSeq]) begin

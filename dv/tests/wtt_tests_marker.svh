@@ -755,9 +755,8 @@
 
   // SOF (BC 36 56 56) and EOF (BC 75 95 95) are the user stream's fixed
   // ordered sets with equal last characters. Their check can never pass. A
-  // SOF is followed by frame data with no K28.5 four characters on, so the
-  // marker made from it fails the code rules and counts code_error instead
-  // of marker_refused.
+  // marker made from a SOF also lacks the next word's K28.5, which refuses
+  // it as well and is no code error of its own.
   task automatic test_marker_fixed_primitives();
     /*verilator no_inline_task*/
     int unsigned c0[MkCounts];
@@ -801,9 +800,9 @@
       if (ref_marker_verdict(e.changed) != 2) fail($sformatf("word %h passes the marker check",
                                                            e.changed));
       mk_delta((id == 0) ? "slave" : "master", CountMarkerRefused, c0[CountMarkerRefused],
-               c1[CountMarkerRefused], (type_code == 8'h36) ? 0 : 1);
+               c1[CountMarkerRefused], 1);
       mk_delta((id == 0) ? "slave" : "master", CountCodeError, c0[CountCodeError],
-               c1[CountCodeError], (type_code == 8'h36) ? 1 : 0);
+               c1[CountCodeError], 0);
       mk_delta((id == 0) ? "slave" : "master", CountMsgBad, c0[CountMsgBad], c1[CountMsgBad], 0);
       mk_delta((id == 0) ? "slave" : "master", CountLinkDown, c0[CountLinkDown],
                c1[CountLinkDown], 0);
