@@ -646,22 +646,22 @@ resets and realignments.
 --------------------------------------
 
 A SYNC or DELAY_REQ marker is accepted while the link is up when it passes
-two groups of rules. The first group covers code errors:
+two groups of rules. The first group concerns its own characters:
 
 * none of its four characters has a code error, bytes 1 and 2 have K clear,
-  and no K28.5 sits at character 1 or 3,
+  and no K28.5 sits at character 1 or 3.
+
+The second group covers the next word, the check character and the places
+where no marker is ever sent:
+
 * the next word's K28.5, four characters after the marker's, arrives with
-  K set, value 0xBC and no code error.
-
-The second group covers the check character and the places where no marker
-is ever sent:
-
-* byte 2 equals the check of type and byte 1 (section 7.1),
-* the message receiver is in IDLE, neither assembling nor discarding a
-  message (section 8.4),
+  K set, value 0xBC and no code error,
 * the next word's type character has no code error,
 * the next word is not a core word other than a marker or a header, so a
-  next word of type 0xE0, 0xE3 or 0xE6 to 0xEF refuses the marker.
+  next word of type 0xE0, 0xE3 or 0xE6 to 0xEF refuses the marker,
+* byte 2 equals the check of type and byte 1 (section 7.1),
+* the message receiver is in IDLE, neither assembling nor discarding a
+  message (section 8.4).
 
 The PCS code error flag includes disparity errors. A marker that fails the
 first group is dropped and counted once as code_error. A marker that passes

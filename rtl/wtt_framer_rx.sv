@@ -328,15 +328,15 @@ module wtt_framer_rx
   logic         [CorrWidth-1:0] event_corr;
   logic         [CorrWidth-1:0] slip_lsb;
 
-  // A marker that fails on its own characters or the next K28.5 counts
-  // code_error, one that fails only on its check or context marker_refused.
+  // A marker with an error in its own characters counts code_error, one
+  // refused by its check, the next word or the message state marker_refused.
   assign marker_seen = word_valid_s2 && link_up_q && word_marker;
-  assign marker_clean = !word_bad && word_next_clean;
-  assign marker_context_ok = word_check_ok && msg_idle && next_type_clean && !next_core_other;
+  assign marker_clean = !word_bad;
+  assign marker_context_ok = word_next_clean && next_type_clean && !next_core_other &&
+      word_check_ok && msg_idle;
   assign marker_accept = marker_seen && marker_clean && marker_context_ok;
   assign marker_refused = marker_seen && marker_clean && !marker_context_ok;
-  assign word_code_error = word_valid_s2 && link_up_q && word_core &&
-      (word_bad || (word_marker && !word_next_clean));
+  assign word_code_error = word_valid_s2 && link_up_q && word_core && word_bad;
 
   // bitslip x 6144 = bitslip x 4096 + bitslip x 2048
   assign slip_lsb = (CorrWidth'(word_bitslip_s2) << 12) + (CorrWidth'(word_bitslip_s2) << 11);
