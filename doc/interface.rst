@@ -1004,7 +1004,7 @@ is dropped by the rules below. A port's master side and the slave never
 present requests at the same time. Marker requests carry the kind and the
 16-bit sequence number, of which the framer sends the low eight bits.
 Message requests also carry the epoch, the flags (bit 0 coarse) and the time
-value. Marker stamps and receive stamps return the marker's 8-bit number.
+value. The transmit and receive stamps of a marker carry its 8-bit number.
 
 11.2 Master Port
 ----------------
