@@ -646,22 +646,22 @@ resets and realignments.
 --------------------------------------
 
 A SYNC or DELAY_REQ marker is accepted while the link is up when it passes
-two groups of rules. The first group covers code errors:
+two groups of rules. The first group concerns its own characters:
 
 * none of its four characters has a code error, bytes 1 and 2 have K clear,
-  and no K28.5 sits at character 1 or 3,
+  and no K28.5 sits at character 1 or 3.
+
+The second group covers the next word, the check character and the places
+where no marker is ever sent:
+
 * the next word's K28.5, four characters after the marker's, arrives with
-  K set, value 0xBC and no code error.
-
-The second group covers the check character and the places where no marker
-is ever sent:
-
-* byte 2 equals the check of type and byte 1 (section 7.1),
-* the message receiver is in IDLE, neither assembling nor discarding a
-  message (section 8.4),
+  K set, value 0xBC and no code error,
 * the next word's type character has no code error,
 * the next word is not a core word other than a marker or a header, so a
-  next word of type 0xE0, 0xE3 or 0xE6 to 0xEF refuses the marker.
+  next word of type 0xE0, 0xE3 or 0xE6 to 0xEF refuses the marker,
+* byte 2 equals the check of type and byte 1 (section 7.1),
+* the message receiver is in IDLE, neither assembling nor discarding a
+  message (section 8.4).
 
 The PCS code error flag includes disparity errors. A marker that fails the
 first group is dropped and counted once as code_error. A marker that passes
@@ -1004,7 +1004,7 @@ is dropped by the rules below. A port's master side and the slave never
 present requests at the same time. Marker requests carry the kind and the
 16-bit sequence number, of which the framer sends the low eight bits.
 Message requests also carry the epoch, the flags (bit 0 coarse) and the time
-value. Marker stamps and receive stamps return the marker's 8-bit number.
+value. The transmit and receive stamps of a marker carry its 8-bit number.
 
 11.2 Master Port
 ----------------
@@ -1231,18 +1231,17 @@ counts three. A table event is counted on the port that was the slave port
 in the cycle of the event, also when the role changes in the next cycle.
 The following table gives the cycle of the first pulse.
 
-==========================================  ==================================  ===========
-Count                                       Cycle c                             First pulse
-==========================================  ==================================  ===========
-unknown_seq, timeout, epoch_bad,            Table step (section 11.4)           c + 3
-slot_reuse and freed of the slave table
-resp_drop, and unknown_seq of a master      Stamp, or first cycle in which the  c + 3
-before its first SYNC                       port is stopped
-unknown_seq of a DELAY_REQ on a port that   Stamp                               c + 2
-is not a running master
-exchange_ok                                 Record valid                        c + 2
-rtt_bad                                     Record would have been valid        c + 1
-==========================================  ==================================  ===========
+===========================  =====================================  ===============================  ===========
+Source                       Counts                                 Cycle c                          First pulse
+===========================  =====================================  ===============================  ===========
+Slave table                  unknown_seq, timeout, epoch_bad,       Table step (section 11.4)        c + 3
+                             slot_reuse and freed
+Master port                  resp_drop, and unknown_seq before the  Stamp, or first cycle in which   c + 3
+                             first SYNC                             the port is stopped
+Port not a running master    unknown_seq of a DELAY_REQ             Stamp                            c + 2
+Arithmetic                   exchange_ok                            Record valid                     c + 2
+Arithmetic                   rtt_bad                                Record would have been valid     c + 1
+===========================  =====================================  ===============================  ===========
 
 12 Exchange Arithmetic
 ======================
