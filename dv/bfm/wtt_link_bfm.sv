@@ -80,6 +80,7 @@ module wtt_link_bfm
   int                 last_sync16;
   int                 last_dreq16;
   int                 peer_sync16;  // last SYNC number sent the other way, -1 if none
+  int                 seq_alias        [int];  // 8-bit number to 16 bits, set by a test
   msg_log_t           msgs_sent        [$];
   edit_rule_t         edit_rules       [$];
   edit_log_t          edits_done       [$];
@@ -137,6 +138,7 @@ module wtt_link_bfm
   function automatic logic [15:0] mark_extend(wtt_kind_e kind, logic [7:0] seq);
     logic [15:0] ref_seq;
     logic [7:0]  back;
+    if (seq_alias.exists(int'(seq))) return 16'(seq_alias[int'(seq)]);
     if (kind == KIND_DELAY_REQ && peer_sync16 >= 0) begin
       ref_seq = 16'(peer_sync16);
       back = ref_seq[7:0] - seq;
@@ -552,7 +554,24 @@ module wtt_link_bfm
     win_fs[3]   = t_e;
     win_lane[3] = lane;
     win_tag[3]  = tag;
-    if (win_tag[0] < 0) return;
+    // Markers written into the queue by a test carry no tag and are known by
+    // the number the test gave them
+    if (win_tag[0] < 0) begin
+      if (win_k[0] && win_char[0] == CharK28p5 && !win_k[1] && !win_k[2] && !win_k[3] &&
+          (win_char[1] == TypeSync || win_char[1] == TypeDelayReq) &&
+          win_char[3] == ref_marker_check(win_char[1], win_char[2]) &&
+          seq_alias.exists(int'(win_char[2])) &&
+          !(win_err[0] || win_err[1] || win_err[2] || win_err[3])) begin
+        key = key_of((win_char[1] == TypeSync) ? KIND_SYNC : KIND_DELAY_REQ,
+                     16'(seq_alias[int'(win_char[2])]));
+        rx_mark_fs[key] = win_fs[0] + longint'(win_lane[0]) * CharFs - longint'(bitslip) * BitFs;
+        rx_mark_bitslip[key] = bitslip;
+        rx_mark_lane[key] = win_lane[0];
+        rx_markers++;
+        last_rx_key = key;
+      end
+      return;
+    end
     i = win_tag[0];
     fs = win_fs[0] + longint'(win_lane[0]) * CharFs - longint'(bitslip) * BitFs;
     insts[i].rx_fs = fs;

@@ -188,10 +188,12 @@
       longint      rec_b;
       longint      rec_n;
       do xg_next_sync(n, idx); while (n[1:0] == 2'd3 && errors == 0);
-      // Numbers well ahead of n and new in every trial
-      b = n + 16'h2000 + 16'(t) * 16'h0100 + 16'(2'd3 - n[1:0]);
+      // Numbers ahead of n and new in every trial. Markers are matched on
+      // eight bits, so the low bytes stay clear of the live numbers and
+      // within 127 ahead of them.
+      b = n + 16'h0040 + 16'(t) * 16'h0010 + 16'(2'd3 - n[1:0]);
       slot_a = (n[1:0] == 2'd0) ? 1 : 0;
-      a = n + 16'h2000 + 16'(t) * 16'h0100 + 16'(2'(slot_a) - n[1:0]);
+      a = n + 16'h0040 + 16'(t) * 16'h0010 + 16'(2'(slot_a) - n[1:0]);
       idx = xg_inject_exchange(idx, b);
       if (idx < 0 || xg_inject_exchange(idx, a) < 0) begin
         fail("no room for two exchanges before SYNC n");

@@ -60,6 +60,7 @@
            value: '0};
     if (type_code == TypeSync || type_code == TypeDelayReq) begin
       it.kind = (type_code == TypeSync) ? KIND_SYNC : KIND_DELAY_REQ;
+      it.seq = {8'h00, b1};
       xg_push_tx(d, it);
     end else if (type_code == TypeFollowUp || type_code == TypeDelayResp) begin
       it.kind = (type_code == TypeFollowUp) ? KIND_FOLLOW_UP : KIND_DELAY_RESP;
@@ -127,10 +128,16 @@
     if (u_s.dac_load) xg_dac_fs.push_back(longint'($time));
   end
 
+  // Markers and their stamps carry the low eight bits of the number
+  function automatic bit xg_seq_match(wtt_kind_e kind, logic [15:0] a, logic [15:0] b);
+    if (kind == KIND_SYNC || kind == KIND_DELAY_REQ) return a[7:0] == b[7:0];
+    return a == b;
+  endfunction
+
   function automatic int xg_find(ref xg_item_t q[$], input wtt_kind_e kind, input logic [15:0] seq,
                                  input longint after_fs = 0);
     for (int i = 0; i < q.size(); i++) begin
-      if (q[i].kind == kind && q[i].seq == seq && q[i].fs >= after_fs) return i;
+      if (q[i].kind == kind && xg_seq_match(kind, q[i].seq, seq) && q[i].fs >= after_fs) return i;
     end
     return -1;
   endfunction
@@ -139,7 +146,9 @@
                                      input logic [15:0] seq, input longint after_fs = 0);
     int n;
     n = 0;
-    foreach (q[i]) if (q[i].kind == kind && q[i].seq == seq && q[i].fs >= after_fs) n++;
+    foreach (q[i]) begin
+      if (q[i].kind == kind && xg_seq_match(kind, q[i].seq, seq) && q[i].fs >= after_fs) n++;
+    end
     return n;
   endfunction
 
@@ -224,8 +233,13 @@
     xg_qset(id, i + 1, w[31:16], 2'b00);
   endfunction
 
+  // A marker is given its 16-bit number as b1 and b2 and sent with the low
+  // eight bits and the check character
   function automatic logic [31:0] xg_core_word(logic [7:0] type_code, logic [7:0] b1,
                                                logic [7:0] b2);
+    if (type_code == TypeSync || type_code == TypeDelayReq) begin
+      return {ref_marker_check(type_code, b2), b2, type_code, CharK28p5};
+    end
     return {b2, b1, type_code, CharK28p5};
   endfunction
 
@@ -252,7 +266,7 @@
   // Slot index of the last marker of this type and sequence number in the queue
   function automatic int xg_find_marker(int unsigned id, logic [7:0] type_code, logic [15:0] seq);
     for (int i = xg_qsize(id) - 2; i >= 0; i--) begin
-      if (xg_word_at(id, i) == {seq[7:0], seq[15:8], type_code, CharK28p5}) return i;
+      if (xg_word_at(id, i) == xg_core_word(type_code, seq[15:8], seq[7:0])) return i;
     end
     return -1;
   endfunction
@@ -323,6 +337,8 @@
     if (!u_m.u_true.stamp_at_edge(t, st)) fail("injected SYNC: its edge is not in the history");
     g_link[0].u_ms.tx_mark_fs[key] = t;
     g_link[0].u_ms.tx_mark_stamp[key] = st;
+    g_link[0].u_ms.seq_alias[int'(seq[7:0])] = int'(seq);
+    g_link[0].u_sm.seq_alias[int'(seq[7:0])] = int'(seq);
     return st;
   endfunction
 
@@ -778,6 +794,7 @@
     localparam int unsigned Sent = 8;
     localparam int unsigned Held = 6;  // framer, request register and a queue of four
     logic [15:0] seqs[$];
+    logic [15:0] last_sync;
     int          answered[$];
     longint      start_fs;
     int          start;
@@ -793,16 +810,19 @@
     tr_set(0, 1000, 1'b1, 1);
     wait_cycles(20);
 
-    // Eight DELAY_REQs, 16 words apart so that each clears the event crossing
+    // Eight DELAY_REQs, 16 words apart so that each clears the event crossing.
+    // Their low bytes lie 64 and more below the last SYNC, away from every
+    // live number, and the master extends them to the older numbers.
+    last_sync = 16'(g_link[0].u_ms.last_sync16);
     start = xg_qsize(1) - 2 * (16 * Sent + 4);
     while (start > 0 && xg_word_at(1, start) == '0) start--;
     last = start;
     for (int i = 0; i < Sent; i++) begin
       logic [15:0] seq;
       logic [31:0] q[$];
-      seq = 16'h7000 + 16'(i);
-      seqs.push_back(seq);
-      q.push_back(xg_core_word(TypeDelayReq, seq[15:8], seq[7:0]));
+      seq = last_sync - 16'd64 - 16'(i);
+      seqs.push_back(ref_resp_seq(last_sync, seq[7:0]));
+      q.push_back(xg_core_word(TypeDelayReq, 8'h00, seq[7:0]));
       last = xg_place_after(1, last, q, (i == 0) ? 0 : 15);
       if (last < 0) begin
         fail("no room for the DELAY_REQs on the link");
@@ -815,9 +835,8 @@
     read_counts(1'b0, 0, cm1);
     read_counts(1'b1, 0, cs1);
     foreach (xg_mtx[i]) begin
-      if (xg_mtx[i].kind == KIND_DELAY_RESP && xg_mtx[i].fs > start_fs &&
-          xg_mtx[i].seq >= 16'h7000 && xg_mtx[i].seq < 16'h7000 + 16'(Sent)) begin
-        answered.push_back(int'(xg_mtx[i].seq - 16'h7000));
+      if (xg_mtx[i].kind == KIND_DELAY_RESP && xg_mtx[i].fs > start_fs) begin
+        foreach (seqs[j]) if (xg_mtx[i].seq == seqs[j]) answered.push_back(j);
       end
     end
     $display("DELAY_RESPs answered: %p", answered);
