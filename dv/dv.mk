@@ -18,6 +18,11 @@ DV_COPT     ?= -O2
 # 10 M cycles for link-up, lock and settling, over 2^17 cycles per exchange.
 STEADY_FULL_SEED      ?= 44
 STEADY_FULL_EXCHANGES ?= 95
+# The 2,000-exchange measurement of the requirements at the shortest interval
+# (2^14), at the full ratio (steady-full-2000) and at the short ratio
+# (steady-2000). Both run outside CI, which measures fewer exchanges.
+STEADY_SEED           ?= 44
+STEADY_EXCHANGES      ?= 2000
 # Parameter overrides of the bench top, for example Port1En=0 PpsEn=0
 DV_PARAMS   ?=
 DV_BIN_DIR  := $(BUILD)/dv_n$(LOG2N)
@@ -56,7 +61,7 @@ export OBJCACHE
 # +verilator+rand+reset+0 starts them at zero
 DV_RUN_ARGS ?= +verilator+rand+reset+2 +CSV_DIR=$(DV_LOG_DIR)
 
-.PHONY: dv-build test speed steady-full
+.PHONY: dv-build test speed steady-full steady-full-2000 steady-2000
 
 dv-build: $(DV_BIN)
 
@@ -84,3 +89,11 @@ speed: $(DV_BIN)
 steady-full:
 	@$(MAKE) --no-print-directory test LOG2N=14 TEST=steady_state SEED=$(STEADY_FULL_SEED) \
 	  TEST_ARGS="+SS_EXCHANGES=$(STEADY_FULL_EXCHANGES) +SS_SYNC_LOG2=17"
+
+steady-full-2000:
+	@$(MAKE) --no-print-directory test LOG2N=14 TEST=steady_state SEED=$(STEADY_SEED) \
+	  TEST_ARGS="+SS_EXCHANGES=$(STEADY_EXCHANGES) +SS_SYNC_LOG2=14"
+
+steady-2000:
+	@$(MAKE) --no-print-directory test LOG2N=10 TEST=steady_state SEED=$(STEADY_SEED) \
+	  TEST_ARGS="+SS_EXCHANGES=$(STEADY_EXCHANGES) +SS_SYNC_LOG2=14"

@@ -431,6 +431,7 @@ package wtt_ref_servo_pkg;
     function void record(wtt_xrec_t rec, logic [EpochWidth-1:0] epoch, longint cycle);
       bit     valid;
       bit     is_large;
+      bit     is_inside;
       longint gap;
       longint span;
       int     top;
@@ -458,17 +459,20 @@ package wtt_ref_servo_pkg;
       valid = !rec.coarse;
       is_large = valid && (rec.offset_wide || rec.offset == 64'sh8000_0000_0000_0000 ||
                            magnitude(longint'(rec.offset)) > longint'(cfg.step_thresh));
+      // Only a record already inside the phase threshold enters PHASE without a step
+      is_inside = valid && !rec.offset_wide && rec.offset != 64'sh8000_0000_0000_0000 &&
+          magnitude(longint'(rec.offset)) < longint'(cfg.phase_thresh);
       if (valid && rec.offset_wide) cov[COV_WIDE_OFFSET]++;
 
       case (state)
         SERVO_STEP: begin
           if (valid && !step_pending) begin
-            if (is_large) begin
-              issue_step(rec);
-            end else begin
+            if (is_inside) begin
               enter_phase(cycle);
               cov[COV_PHASE_DIRECT]++;
               phase_record(rec, 1'b0);
+            end else begin
+              issue_step(rec);
             end
           end
         end

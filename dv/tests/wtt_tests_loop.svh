@@ -31,6 +31,8 @@
   int unsigned sys_holdover_exits;
   int unsigned sys_slave_steps;
   int unsigned sys_states_seen;
+  int unsigned sys_freq_returns;
+  string       sys_state_trail;
   int unsigned sys_dac_loads;
   int unsigned sys_dac_jumps;
   bit          sys_rail_at_freq_lock;
@@ -85,6 +87,8 @@
     sys_holdover_exits     = 0;
     sys_slave_steps        = 0;
     sys_states_seen        = 0;
+    sys_freq_returns       = 0;
+    sys_state_trail        = "";
     sys_dac_loads          = 0;
     sys_dac_jumps          = 0;
     sys_rail_at_freq_lock  = 1'b0;
@@ -129,6 +133,12 @@
       sys_holdover_out_fs = longint'($time);
     end
     sys_states_seen |= 1 << int'(st.state);
+    if (st.state != sys_st_q.state) begin
+      if (sys_state_trail.len() < 200) begin
+        sys_state_trail = {sys_state_trail, sys_state_trail.len() == 0 ? "" : " ", st.state.name()};
+      end
+      if (st.state == SERVO_FREQ && sys_st_q.state != SERVO_IDLE) sys_freq_returns++;
+    end
     if (now_s.epoch != sys_epoch_q) begin
       sys_slave_steps++;
       sys_step_cyc.push_back(u_s.cycles);
@@ -478,39 +488,77 @@
   endtask
 
   // ===========================================================================
-  // lock_full_ratio: short acquisitions at the full DDMTD ratio (DR-2)
+  // lock_full_ratio: whole acquisition at the full DDMTD ratio (DR-2)
   // ===========================================================================
 
   task automatic test_lock_full_ratio();
     /*verilator no_inline_task*/
-    bit  got;
-    real ppm[2];
+    localparam int unsigned Starts = 3;
+    localparam int unsigned HeldRecords = 4;
+    real ppm[Starts];
     ppm[0] = 20.0;
     ppm[1] = -20.0;
-    watchdog_cycles = 12 * SysCyclesPerMs;
+    ppm[2] = real'(rand_range(-500, 500)) / 1000.0;
+    watchdog_cycles = longint'(Starts) * (4 * SysCyclesPerMs + 340 * SysIntervalCycles);
     if (Log2N != 14) begin
       fail($sformatf("lock_full_ratio needs the Log2N 14 build, this one is %0d", Log2N));
       return;
     end
     sys_csv_open();
     sys_loop_up(0, ppm[0], 1'b1);
-    for (int i = 0; i < 2; i++) begin
-      real fl_ms;
+    for (int i = 0; i < Starts; i++) begin
+      string       label;
+      bit          got;
+      real         fl_ms;
+      real         pl_int;
+      int unsigned recs0;
+      int unsigned records;
+      int unsigned falls;
+      label = $sformatf("start %.3f ppm", ppm[i]);
       if (i > 0) sys_restart_slave(ppm[i]);
+
+      // FREQ_LOCK from link-up
       sys_wait(0, 3 * SysCyclesPerMs, got);
       if (!got) begin
-        fail($sformatf("start %.1f ppm: no FREQ_LOCK within 3 ms at the full ratio", ppm[i]));
+        fail($sformatf("%s: no FREQ_LOCK within 3 ms at the full ratio", label));
         break;
       end
+      recs0 = recs_seen;
       fl_ms = sys_ms(sys_freq_lock_first_fs - sys_link_fs[xport]);
-      $display("start %.1f ppm: FREQ_LOCK %.3f ms after link-up at N = 16384, word %h",
-               ppm[i], fl_ms, u_s.dac_word);
-      if (fl_ms > 2.0) fail($sformatf("FREQ_LOCK %.3f ms after link-up", fl_ms));
+      $display("%s: FREQ_LOCK %.3f ms after link-up at N = 16384 (limit 2 ms), word %h", label,
+               fl_ms, u_s.dac_word);
+      if (fl_ms > 2.0) fail($sformatf("%s: FREQ_LOCK %.3f ms after link-up", label, fl_ms));
 
-      // First step decided and the phase loop entered
-      sys_wait(5, 20 * SysIntervalCycles, got, int'(SERVO_PHASE));
-      if (!got) fail($sformatf("start %.1f ppm: PHASE not entered", ppm[i]));
-      if (sys_freq_lock_falls != 0) fail("FREQ_LOCK fell during the acquisition");
+      // Step, PHASE and PHASE_LOCK, with the state watched every cycle
+      sys_wait(1, 330 * SysIntervalCycles, got);
+      records = recs_seen - recs0;
+      $display("%s: states %s, %0d returns to FREQ, %0d steps, %0d records since FREQ_LOCK",
+               label, sys_state_trail, sys_freq_returns, sys_slave_steps, records);
+      if (!got) begin
+        fail($sformatf("%s: no PHASE_LOCK within 330 sync intervals of FREQ_LOCK", label));
+        break;
+      end
+      pl_int = sys_intervals(sys_phase_lock_fs - sys_freq_lock_first_fs);
+      $display("%s: PHASE_LOCK after %0d records, %.1f sync intervals after FREQ_LOCK %s", label,
+               records, pl_int, "(limit 300 exchanges)");
+      if (records > 300) fail($sformatf("%s: PHASE_LOCK after %0d records", label, records));
+      if (sys_freq_returns != 0 || sys_freq_lock_falls != 0) begin
+        fail($sformatf("%s: FREQ entered again %0d times, FREQ_LOCK fell %0d times", label,
+                       sys_freq_returns, sys_freq_lock_falls));
+      end
+      if (sys_holdover_entries != 0) fail($sformatf("%s: HOLDOVER entered", label));
+      if (sys_slave_steps > 1) fail($sformatf("%s: %0d steps", label, sys_slave_steps));
+      if (sys_state_trail != "SERVO_FREQ SERVO_STEP SERVO_PHASE") begin
+        fail($sformatf("%s: state sequence %s", label, sys_state_trail));
+      end
+
+      // Lock held over a few more records
+      falls = sys_phase_lock_falls;
+      wait_recs(HeldRecords, (HeldRecords + 2) * SysIntervalCycles);
+      if (sys_phase_lock_falls != falls || sys_st.state != SERVO_PHASE || sys_freq_returns != 0) begin
+        fail($sformatf("%s: lock not held over %0d records (state %s)", label, HeldRecords,
+                       sys_st.state.name()));
+      end
       sys_check_word_range("full ratio");
     end
     sys_csv_close();

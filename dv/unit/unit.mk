@@ -61,10 +61,17 @@ unit-ddmtd: $(call UNIT_DDMTD_BIN,10) $(call UNIT_DDMTD_BIN,14)
 	  "ddmtd_n14_m20 $(call UNIT_DDMTD_BIN,14) +SEED=5 +PPM=-20 +UPDATES=3" \
 	  "ddmtd_n14_phase $(call UNIT_DDMTD_BIN,14) +SEED=6 +PPM=0 +SWEEP=2 +UPDATES=1"
 
+# Acquisition at S = 24 from +20, -20 and +0.3 ppm. The bound on records from
+# FREQ_LOCK to PHASE_LOCK comes from the loop model's sweep at S = 24
+# (python3 dv/loop/sweep_lock.py --bound --sync-log2 24).
+SERVO_S24_BOUND ?= 300
 unit-servo: $(UNIT_SERVO_BIN)
 	@$(UNIT_RUN) $(UNIT_LOGS) \
 	  "servo_1 $(UNIT_SERVO_BIN) +SEED=1 +COUNT=3000" \
-	  "servo_2 $(UNIT_SERVO_BIN) +SEED=2 +COUNT=3000"
+	  "servo_2 $(UNIT_SERVO_BIN) +SEED=2 +COUNT=3000" \
+	  "servo_s24_p20 $(UNIT_SERVO_BIN) +SEED=3 +ACQUIRE=24 +PPM=20 +PHASE_BOUND=$(SERVO_S24_BOUND)" \
+	  "servo_s24_m20 $(UNIT_SERVO_BIN) +SEED=4 +ACQUIRE=24 +PPM=-20 +PHASE_BOUND=$(SERVO_S24_BOUND)" \
+	  "servo_s24_near0 $(UNIT_SERVO_BIN) +SEED=5 +ACQUIRE=24 +PPM=0.3 +PHASE_BOUND=$(SERVO_S24_BOUND)"
 
 unit-loop:
 	@mkdir -p $(UNIT_LOGS)

@@ -200,6 +200,10 @@ module wtt_unit_servo_tb
   logic   [15:0] seq;
   int            respond_refuse_pct;
 
+  // Acquisition plant: offset in LSB, moved at every frequency update
+  real           acq_offset;
+  longint        acq_last_offset;
+
   function automatic longint rand_signed(longint limit);
     longint r;
     if (limit <= 0) return 0;
@@ -251,6 +255,7 @@ module wtt_unit_servo_tb
           step_done = 1'b1;
           epoch = epoch + 8'd1;
           plant_offset = 0;
+          acq_offset = acq_offset - real'(acq_last_offset);
           @(negedge clk);
           step_done = 1'b0;
           model.step_done(cycle);
@@ -825,6 +830,89 @@ module wtt_unit_servo_tb
   endtask
 
   // ===========================================================================
+  // Acquisition at a long sync interval, FREQ to PHASE_LOCK
+  // ===========================================================================
+
+  // One frequency update per 2^15 cycles (two beats at N = 2^14), so 2^(S-15)
+  // updates per sync interval. Each update moves the offset by y x 1.875 x
+  // 2^-9 LSB (2^15 cycles of 1.875 ns at a fractional error of y x 2^-40).
+  localparam real AcqLsbPerUpdate = 1.875 / 512.0;
+  // Fine phase lost above the DDMTD tolerance at N = 2^14 (255 / (16385 x 16384))
+  localparam longint AcqCoarseLimit = 64'd1_044_560;
+
+  task automatic acquire(int unsigned sync_log2, real start_ppm, int unsigned bound);
+    int unsigned per_interval;
+    int unsigned first_record;
+    int unsigned records;
+    int unsigned coarse;
+    int unsigned steps0;
+    int unsigned updates;
+    bit          locked_freq;
+    wtt_servo_cfg_t c;
+
+    per_interval = 1 << (sync_log2 - 15);
+    c = reset_cfg();
+    c.phase_kp.shift = 5'(3 + sync_log2 - 17);
+    c.phase_ki.shift = 5'(7 + sync_log2 - 17);
+    set_cfg(c);
+    noise_offset = 400;
+    plant_error = longint'(-start_ppm * real'(PpmUnits));
+    acq_offset = real'(rand_signed(64'sd100_000_000_000));
+    $display("servo: acquisition at S = %0d from %.2f ppm, %0d updates per interval, bound %0d",
+             sync_log2, start_ppm, per_interval, bound);
+
+    set_enable(1'b1);
+    roles = {ROLE_MASTER, ROLE_SLAVE};
+    ev_levels("roles");
+    set_freq_valid(0, 1'b1);
+    set_link(0, 1'b1);
+
+    first_record = $urandom_range(per_interval - 1, 0);
+    records = 0;
+    coarse = 0;
+    updates = 0;
+    locked_freq = 1'b0;
+    steps0 = steps_seen;
+    while (!model.phase_lock && records <= 330 && n_errors == 0) begin
+      longint y;
+      y = plant_freq();
+      acq_offset = acq_offset - real'(y) * AcqLsbPerUpdate;
+      natural_freq();
+      updates++;
+      if (!locked_freq && model.freq_lock) begin
+        locked_freq = 1'b1;
+        $display("servo: FREQ_LOCK after %0d updates, word %05h", updates, dac_word);
+      end
+      if (locked_freq && (model.state == SERVO_FREQ || status.state == SERVO_FREQ)) begin
+        error("acquisition: FREQ entered again after FREQ_LOCK");
+      end
+      if (updates % per_interval == first_record) begin
+        bit is_coarse;
+        is_coarse = sys_abs(plant_freq()) > AcqCoarseLimit;
+        acq_last_offset = longint'(acq_offset) + rand_signed(noise_offset);
+        if (locked_freq) begin
+          records++;
+          if (is_coarse) coarse++;
+        end
+        ev_record(is_coarse, 1'b0, 1'b0, acq_last_offset);
+      end
+    end
+    $display("servo: S = %0d from %.2f ppm: PHASE_LOCK %0b after %0d records since FREQ_LOCK %s",
+             sync_log2, start_ppm, model.phase_lock, records, $sformatf(
+             "(%0d coarse, %0d steps, bound %0d), word %05h", coarse, steps_seen - steps0, bound,
+             dac_word));
+    if (!model.phase_lock || status.phase_lock != 1'b1) begin
+      error($sformatf("acquisition: no PHASE_LOCK within %0d records", records));
+    end else if (records > bound || records > 300) begin
+      error($sformatf("acquisition: PHASE_LOCK after %0d records (bound %0d)", records, bound));
+    end
+  endtask
+
+  function automatic longint sys_abs(longint v);
+    return v < 0 ? -v : v;
+  endfunction
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
 
@@ -833,6 +921,9 @@ module wtt_unit_servo_tb
     int   count;
     int   missing;
     cov_e rule;
+    int   acq_log2;
+    real  acq_ppm;
+    int   acq_bound;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("COUNT=%d", count)) count = 3000;
@@ -877,6 +968,17 @@ module wtt_unit_servo_tb
 
     need_resync = 1'b0;
     need_resync_shown = 1'b0;
+    if ($value$plusargs("ACQUIRE=%d", acq_log2)) begin
+      if (!$value$plusargs("PPM=%f", acq_ppm)) acq_ppm = 20.0;
+      if (!$value$plusargs("PHASE_BOUND=%d", acq_bound)) acq_bound = 300;
+      acquire(acq_log2, acq_ppm, acq_bound);
+      $display("servo: %0d comparisons, %0d steps, %0d dac loads, %0d cycles", n_checks,
+               model.steps_issued, model.loads, cycle);
+      if (n_errors == 0) $display("PASS unit-servo acquisition S %0d ppm %.2f seed %0d", acq_log2,
+                                  acq_ppm, seed);
+      else $display("FAIL unit-servo acquisition seed %0d: %0d errors", seed, n_errors);
+      $finish;
+    end
     directed();
     $display("servo: directed part done at cycle %0d, %0d errors", cycle, n_errors);
     random_events(count);
