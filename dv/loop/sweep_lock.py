@@ -19,49 +19,24 @@ import wtt_loop_model as lm
 
 # Offset of the first fine record in PHASE after the step, in units of
 # STEP_THRESH, and NaN for the offset that the plant gives
-ENTRY_FRACTIONS = (np.nan, -1.0, -0.75, -0.5, -0.25, -0.125, -0.0625, -0.03125, -0.015625, 0.0,
-                   0.015625, 0.03125, 0.0625, 0.125, 0.25, 0.5, 0.75, 1.0)
+ENTRY_FRACTIONS = (-1.0, -0.75, -0.5, -0.25, -0.125, -0.0625, -0.03125, -0.015625, -0.01171875,
+                   -0.0078125, -0.00390625, 0.0, 0.00390625, 0.0078125, 0.01171875, 0.015625,
+                   0.03125, 0.0625, 0.125, 0.25, 0.5, 0.75, 1.0)
 
 
 def start_errors(count):
     return np.linspace(-20.0, 20.0, count)
 
 
-def gain_sets(sync_log2, which):
-    """Named gain sets: the reset gains scaled for the interval, and the legal corners."""
-    nominal = {
+def gain_sets(sync_log2):
+    """The phase-loop gains that the Interface Specification (section 13.10) allows:
+    the reset values with both shifts moved by S - 17 (section 13.9)."""
+    return [("reset, shifts for S", {
         "freq_kp": (0, 0),
         "freq_ki": (28000, 7),
         "phase_kp": (47787, 3 + sync_log2 - 17),
         "phase_ki": (54613, 7 + sync_log2 - 17),
-    }
-    sets = [("reset", nominal)]
-    if which == "reset":
-        return sets
-    return sets + legal_corners(sync_log2, nominal)
-
-
-def legal_corners(sync_log2, nominal):
-    """Corners of the gain fields that the Interface Specification allows."""
-    corners = []
-    for fki in ((28000, 7), (14000, 7), (56000, 7)):
-        for pkp_scale in (0.5, 1.0, 2.0):
-            for pki_scale in (0.5, 1.0, 2.0):
-                kp = scaled(nominal["phase_kp"], pkp_scale)
-                ki = scaled(nominal["phase_ki"], pki_scale)
-                if (fki, kp, ki) == (nominal["freq_ki"], nominal["phase_kp"], nominal["phase_ki"]):
-                    continue
-                name = f"fki {fki[0]}/{fki[1]} pkp x{pkp_scale:g} pki x{pki_scale:g}"
-                corners.append((name, {"freq_kp": (0, 0), "freq_ki": fki, "phase_kp": kp,
-                                       "phase_ki": ki}))
-    return corners
-
-
-def scaled(gain, factor):
-    mant, shift = gain
-    if factor >= 1.0:
-        return (mant, shift - int(round(np.log2(factor))))
-    return (mant, shift + int(round(np.log2(1.0 / factor))))
+    })]
 
 
 # =============================================================================
@@ -93,10 +68,12 @@ def check_integer_law(rng):
 # Sweep
 # =============================================================================
 
-def run_sweep(p, sets, starts, seeds):
+def run_sweep(p, sets, starts, seeds, natural):
+    """Forced entries at every start, seeds draws each, and natural draws per start."""
     grid_ppm, grid_frac = np.meshgrid(starts, np.array(ENTRY_FRACTIONS), indexing="ij")
-    grid_ppm = grid_ppm.ravel()
-    grid_x = grid_frac.ravel() * p.step_thresh
+    grid_ppm = np.concatenate((grid_ppm.ravel(), np.repeat(starts, natural)))
+    grid_x = np.concatenate((grid_frac.ravel() * p.step_thresh,
+                             np.full(starts.size * natural, np.nan)))
     cells = grid_ppm.size
     ppm = np.tile(grid_ppm, len(sets) * seeds)
     x0 = np.tile(grid_x, len(sets) * seeds)
@@ -145,6 +122,15 @@ def summarize(p, sets, res, index):
         recs = res.records_to_lock[ok]
         lines.append(f"  {value / 65536.0:>+8.3f} {m.sum():>5} {outcome_counts(res.end[m])} "
                      f"{recs.max() if recs.size else -1:>7} {np.max(res.worst_y_phase[m]):>9.2f}")
+    forced = ~natural
+    tolerated = 0.0
+    for value in np.unique(np.abs(res.entry_offset[forced])):
+        m = forced & (np.abs(res.entry_offset) <= value)
+        if (res.end[m] != acq.END_LOCKED).any():
+            break
+        tolerated = value
+    lines.append(f"S = {p.sync_log2}: every forced entry up to {tolerated / 65536.0:.3f} ns locks, "
+                 f"natural entries reach {np.nanmax(np.abs(res.worst_entry_offset[natural])) / 65536.0:.3f} ns")
     for r in np.nonzero(res.end != acq.END_LOCKED)[0]:
         if len(bad) >= 12:
             break
@@ -161,11 +147,12 @@ def summarize(p, sets, res, index):
 
 def main():
     ap = argparse.ArgumentParser(description="Acquisition sweep of the servo loop model")
-    ap.add_argument("--sync-log2", type=int, nargs="+", default=[14, 24])
+    ap.add_argument("--sync-log2", type=int, nargs="+", default=[14, 15, 16, 17])
     ap.add_argument("--log2n", type=int, default=14)
-    ap.add_argument("--gains", choices=("reset", "legal"), default="legal")
     ap.add_argument("--starts", type=int, default=17, help="start errors from -20 to +20 ppm")
-    ap.add_argument("--seeds", type=int, default=2, help="noise draws per point")
+    ap.add_argument("--seeds", type=int, default=4, help="noise draws per point")
+    ap.add_argument("--natural", type=int, default=10,
+                    help="draws per start and seed with the entry offset left to the plant")
     ap.add_argument("--freq-noise-ppm", type=float, default=0.3)
     ap.add_argument("--offset-noise-ps", type=float, default=6.0)
     ap.add_argument("--seed", type=int, default=1)
@@ -183,9 +170,11 @@ def main():
         p = acq.AcqParams(log2n=args.log2n, sync_log2=s, freq_noise_ppm=args.freq_noise_ppm,
                           offset_noise_ps=args.offset_noise_ps)
         p.seed = args.seed
-        sets = gain_sets(s, "reset" if args.bound else args.gains)
+        # The bound counts records to PHASE_LOCK across steps in PHASE too
+        p.restep_ends = not args.bound
+        sets = gain_sets(s)
         started = time.time()
-        res, index = run_sweep(p, sets, start_errors(args.starts), args.seeds)
+        res, index = run_sweep(p, sets, start_errors(args.starts), args.seeds, args.natural)
         lines, bad = summarize(p, sets, res, index)
         if args.bound:
             ok = res.end == acq.END_LOCKED

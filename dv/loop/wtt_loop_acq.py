@@ -61,6 +61,7 @@ class AcqParams:
     load_latency: float = 26.0  # update to dac_load
     freq_lock_limit_ms: float = 3.0
     phase_limit: int = 330  # records after FREQ_LOCK before giving up
+    restep_ends: bool = True  # a step in PHASE ends the run, or only counts
     seed: int = 1
 
     @property
@@ -402,7 +403,7 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
             for mask in (step_now, restep):
                 if mask.any():
                     s = r[mask]
-                    if mask is restep:
+                    if mask is restep and p.restep_ends:
                         end[s] = np.where(end[s] < 0, END_RESTEP, end[s])
                     else:
                         transfer[s] = np.where(np.isnan(transfer[s]), -(plant.e[s]) / 1.0e-6,

@@ -18,7 +18,7 @@ UNIT_ARITH_BIN := $(BUILD)/unit_arith/Vwtt_unit_arith_tb
 UNIT_SERVO_BIN := $(BUILD)/unit_servo/Vwtt_unit_servo_tb
 UNIT_DDMTD_BIN  = $(BUILD)/unit_ddmtd_n$(1)/Vwtt_unit_ddmtd_tb
 
-.PHONY: unit unit-arith unit-ddmtd unit-servo unit-loop loop-check
+.PHONY: unit unit-arith unit-ddmtd unit-servo unit-loop loop-check loop-sweep
 
 unit: unit-arith unit-ddmtd unit-servo unit-loop
 
@@ -83,3 +83,8 @@ unit-loop:
 LOOP_LOGS ?= $(wildcard $(BUILD)/*.csv)
 loop-check:
 	@python3 $(UNIT_DV)/loop/check_loop.py $(LOOP_LOGS)
+
+# Acquisition sweep of the loop model over start error, offset at PHASE entry
+# and the legal phase-loop gains, outside CI
+loop-sweep:
+	@python3 $(UNIT_DV)/loop/sweep_lock.py
