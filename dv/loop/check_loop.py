@@ -69,7 +69,11 @@ def check_updates(rows, params, rep):
         # Phase loop: a valid record moves the word once, a large one never
         if r.kind == "X" and r.state in (lm.STATE_STEP, lm.STATE_PHASE) and not r.coarse:
             entering = r.state == lm.STATE_STEP or not in_phase
-            large = abs(r.offset) > params.step_thresh
+            # In STEP every record outside PHASE_THRESH steps, in PHASE only large ones
+            if r.state == lm.STATE_STEP:
+                large = abs(r.offset) >= params.phase_thresh
+            else:
+                large = abs(r.offset) > params.step_thresh
             loaded = nxt is not None and nxt.kind == "D"
             if r.state == lm.STATE_PHASE and large and loaded and nxt.state == lm.STATE_PHASE:
                 rep.fail(f"{r.time_ns:.0f} ns: record with offset {r.offset} above the step "
@@ -208,8 +212,10 @@ def check_phase(rows, params, rep, rng, targets):
         return
     for recs in stretches:
         # Entry: the record that left STEP, or the first one after a step
-        if recs[0].state == lm.STATE_STEP and abs(recs[0].offset) > params.step_thresh:
+        if recs[0].state == lm.STATE_STEP and abs(recs[0].offset) >= params.phase_thresh:
             recs = recs[1:]
+        if len(recs) < 10:
+            continue
         seq0 = recs[0].seq
         steps = (recs[-1].seq - seq0) % 65536 + 1
         valid = np.zeros(steps, dtype=bool)
@@ -404,24 +410,26 @@ def synthetic_log(path, params, seed, fault=None):
         if ok >= params.freq_lock_run:
             break
 
-    # Step on the first record, then the phase loop
+    # Step on the first record, then the phase loop from a residual offset
     seq = 100
-    x = 0.0
+    x = 2.0e9
     noise = 2.0 * lm.LSB_PER_PS
     for n in range(160):
         t += interval
         x += freq_now() * interval * lm.LSB_PER_S
-        if n == 0:
-            x += 30000.0
-        coarse = 1 if rng.random() < 0.03 else 0
+        if n == 1:
+            x += 5000.0
+        coarse = 1 if n > 0 and rng.random() < 0.03 else 0
         meas = int(round(x + rng.normal(0.0, noise))) + (40000 if coarse else 0)
         state = lm.STATE_STEP if n == 0 else lm.STATE_PHASE
         row("X", meas, state, coarse, seq)
         seq += 1
+        if n == 0:
+            x -= meas
+            integ = word
+            continue
         if coarse:
             continue
-        if n == 0:
-            integ = word
         e = clamp31(-meas)
         if fault != "stuck":
             integ, word = lm.pi_fixed(integ, phase_kp, params.phase_ki, e)
@@ -448,11 +456,22 @@ def self_test(params):
     return failures
 
 
+def logged_interval(path):
+    """Sync interval exponent from the log's closing comment, if it has one."""
+    found = None
+    with open(path) as f:
+        for line in f:
+            if line.startswith("# sync_log2"):
+                found = int(line.split()[2])
+    return found
+
+
 def main():
     ap = argparse.ArgumentParser(description="Check a logged servo run against the loop model")
     ap.add_argument("logs", nargs="*", help="exchange logs (CSV)")
     ap.add_argument("--self-test", action="store_true", help="run on generated logs")
-    ap.add_argument("--sync-log2", type=int, default=14)
+    ap.add_argument("--sync-log2", type=int, dest="sync_log2_given",
+                    help="sync interval exponent (default: from the log, else 14)")
     ap.add_argument("--freq-ki", type=parse_gain)
     ap.add_argument("--freq-kp", type=parse_gain)
     ap.add_argument("--phase-kp", type=parse_gain)
@@ -464,7 +483,7 @@ def main():
     ap.add_argument("--seed", type=int, default=1)
     args = ap.parse_args()
 
-    params = lm.default_params(args.sync_log2)
+    params = lm.default_params(args.sync_log2_given or 14)
     for name in ("freq_ki", "freq_kp", "phase_kp", "phase_ki", "step_thresh"):
         if getattr(args, name) is not None:
             setattr(params, name, getattr(args, name))
@@ -475,7 +494,21 @@ def main():
     if args.self_test:
         failed += self_test(params)
     for path in args.logs:
-        rep = check_log(path, params, args.targets)
+        if not os.path.isfile(path):
+            print(f"FAIL loop {os.path.basename(path)}: no such log ({path})")
+            failed += 1
+            continue
+        log_params = params
+        sync_log2 = logged_interval(path)
+        if sync_log2 is not None and args.sync_log2_given is None:
+            log_params = lm.default_params(sync_log2)
+            for name in ("freq_ki", "freq_kp", "phase_kp", "phase_ki", "step_thresh"):
+                if getattr(args, name) is not None:
+                    setattr(log_params, name, getattr(args, name))
+            log_params.meas_noise_ps = args.meas_noise_ps
+            log_params.seed = args.seed
+            print(f"{os.path.basename(path)}: sync interval 2^{sync_log2} from the log")
+        rep = check_log(path, log_params, args.targets)
         print("\n".join(rep.lines))
         print(f"{'PASS' if not rep.failures else 'FAIL'} loop {os.path.basename(path)}")
         failed += 1 if rep.failures else 0

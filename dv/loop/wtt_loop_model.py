@@ -37,6 +37,7 @@ class LoopParams:
     freq_thresh: int = 0x0010_0000
     freq_lock_run: int = 3
     step_thresh: int = 0x0010_0000
+    phase_thresh: int = 0x0000_0800
     ppm_per_code: float = 50.0 / (1 << 19)
     meas_noise_ps: float = 0.0   # 0: estimated from the log
     freq_noise: float = 0.0      # 2^-40 units, 0: estimated from the log

@@ -229,9 +229,13 @@
               sys_st.phase_lock, u_s.rec.coarse);
   endfunction
 
+  // The last line gives the loop model the interval and ratio of the run's end
   task automatic sys_csv_close();
     /*verilator no_inline_task*/
-    if (sys_csv != 0) $fclose(sys_csv);
+    if (sys_csv != 0) begin
+      $fdisplay(sys_csv, "# sync_log2 %0d log2n %0d", $clog2(sys_interval_cycles), Log2N);
+      $fclose(sys_csv);
+    end
     sys_csv = 0;
   endtask
 

@@ -64,7 +64,7 @@ unit-ddmtd: $(call UNIT_DDMTD_BIN,10) $(call UNIT_DDMTD_BIN,14)
 # Acquisition at S = 24 from +20, -20 and +0.3 ppm. The bound on records from
 # FREQ_LOCK to PHASE_LOCK comes from the loop model's sweep at S = 24
 # (python3 dv/loop/sweep_lock.py --bound --sync-log2 24).
-SERVO_S24_BOUND ?= 300
+SERVO_S24_BOUND ?= 178
 unit-servo: $(UNIT_SERVO_BIN)
 	@$(UNIT_RUN) $(UNIT_LOGS) \
 	  "servo_1 $(UNIT_SERVO_BIN) +SEED=1 +COUNT=3000" \
@@ -79,8 +79,11 @@ unit-loop:
 	  && echo "PASS unit-loop self-test" \
 	  || { cat $(UNIT_LOGS)/loop.log; echo "FAIL unit-loop self-test"; exit 1; }
 
-# Logged closed-loop runs of the top-level tests against the loop model
-LOOP_LOGS ?= $(wildcard $(BUILD)/*.csv)
+# Logged closed-loop runs of the top-level tests against the loop model, by
+# default the CI seeds of lock_10km and steady_state at 2^10 and of
+# lock_full_ratio at 2^14. A missing log fails.
+LOOP_LOGS ?= $(BUILD)/dv_logs_n10/lock_10km_43.csv $(BUILD)/dv_logs_n10/steady_state_44.csv \
+  $(BUILD)/dv_logs_n14/lock_full_ratio_45.csv
 loop-check:
 	@python3 $(UNIT_DV)/loop/check_loop.py $(LOOP_LOGS)
 
