@@ -351,8 +351,8 @@
   endtask
 
   // Frequency lock within 2 ms of link-up, phase lock within 300 sync
-  // intervals after it
-  task automatic sys_acquire(string label, output bit ok);
+  // intervals after it, with no return to FREQ in between when no_return is set
+  task automatic sys_acquire(string label, output bit ok, input bit no_return = 1'b0);
     /*verilator no_inline_task*/
     bit          got;
     logic [31:0] status;
@@ -383,6 +383,12 @@
     if (pl_int > 300.0) fail($sformatf("%s: PHASE_LOCK after %.1f intervals", label, pl_int));
     sys_status(status);
     if (!status[7] && sys_st.phase_lock) fail($sformatf("%s: STATUS misses PHASE_LOCK", label));
+    $display("%s: states %s, %0d returns to FREQ, %0d steps", label, sys_state_trail,
+             sys_freq_returns, sys_slave_steps);
+    if (no_return && (sys_freq_returns != 0 || sys_freq_lock_falls != 0)) begin
+      fail($sformatf("%s: FREQ entered again %0d times before PHASE_LOCK", label,
+                     sys_freq_returns));
+    end
     ok = 1'b1;
   endtask
 
@@ -478,7 +484,7 @@
       string label;
       label = $sformatf("start %.1f ppm", ppm[i]);
       if (i > 0) sys_restart_slave(ppm[i]);
-      sys_acquire(label, ok);
+      sys_acquire(label, ok, 1'b1);
       if (!ok) break;
 
       // Records of the locked loop pass the true-time checks
@@ -706,7 +712,7 @@
       sys_servo_config(s);
       sys_interval_cycles = longint'(1) << s;
     end
-    sys_acquire("steady state", ok);
+    sys_acquire("steady state", ok, 1'b1);
     if (!ok) return;
 
     // Let the integrator settle before measuring

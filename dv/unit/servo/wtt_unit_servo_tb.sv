@@ -841,13 +841,13 @@ module wtt_unit_servo_tb
   localparam longint AcqCoarseLimit = 64'd1_044_560;
 
   task automatic acquire(int unsigned sync_log2, real start_ppm, int unsigned bound);
-    int unsigned per_interval;
-    int unsigned first_record;
-    int unsigned records;
-    int unsigned coarse;
-    int unsigned steps0;
-    int unsigned updates;
-    bit          locked_freq;
+    int unsigned    per_interval;
+    int unsigned    first_record;
+    int unsigned    records;
+    int unsigned    coarse;
+    int unsigned    steps0;
+    int unsigned    updates;
+    bit             locked_freq;
     wtt_servo_cfg_t c;
 
     per_interval = 1 << (sync_log2 - 15);
@@ -856,8 +856,8 @@ module wtt_unit_servo_tb
     c.phase_ki.shift = 5'(7 + sync_log2 - 17);
     set_cfg(c);
     noise_offset = 400;
-    plant_error = longint'(-start_ppm * real'(PpmUnits));
-    acq_offset = real'(rand_signed(64'sd100_000_000_000));
+    plant_error  = longint'(-start_ppm * real'(PpmUnits));
+    acq_offset   = real'(rand_signed(64'sd100_000_000_000));
     $display("servo: acquisition at S = %0d from %.2f ppm, %0d updates per interval, bound %0d",
              sync_log2, start_ppm, per_interval, bound);
 
@@ -888,7 +888,7 @@ module wtt_unit_servo_tb
       end
       if (updates % per_interval == first_record) begin
         bit is_coarse;
-        is_coarse = sys_abs(plant_freq()) > AcqCoarseLimit;
+        is_coarse = wtt_ref_servo::magnitude(plant_freq()) > AcqCoarseLimit;
         acq_last_offset = longint'(acq_offset) + rand_signed(noise_offset);
         if (locked_freq) begin
           records++;
@@ -898,19 +898,15 @@ module wtt_unit_servo_tb
       end
     end
     $display("servo: S = %0d from %.2f ppm: PHASE_LOCK %0b after %0d records since FREQ_LOCK %s",
-             sync_log2, start_ppm, model.phase_lock, records, $sformatf(
-             "(%0d coarse, %0d steps, bound %0d), word %05h", coarse, steps_seen - steps0, bound,
-             dac_word));
+             sync_log2, start_ppm, model.phase_lock, records,
+             $sformatf("(%0d coarse, %0d steps, bound %0d), word %05h", coarse,
+                       steps_seen - steps0, bound, dac_word));
     if (!model.phase_lock || status.phase_lock != 1'b1) begin
       error($sformatf("acquisition: no PHASE_LOCK within %0d records", records));
     end else if (records > bound || records > 300) begin
       error($sformatf("acquisition: PHASE_LOCK after %0d records (bound %0d)", records, bound));
     end
   endtask
-
-  function automatic longint sys_abs(longint v);
-    return v < 0 ? -v : v;
-  endfunction
 
   // ===========================================================================
   // Test sequence
@@ -974,8 +970,8 @@ module wtt_unit_servo_tb
       acquire(acq_log2, acq_ppm, acq_bound);
       $display("servo: %0d comparisons, %0d steps, %0d dac loads, %0d cycles", n_checks,
                model.steps_issued, model.loads, cycle);
-      if (n_errors == 0) $display("PASS unit-servo acquisition S %0d ppm %.2f seed %0d", acq_log2,
-                                  acq_ppm, seed);
+      if (n_errors == 0)
+        $display("PASS unit-servo acquisition S %0d ppm %.2f seed %0d", acq_log2, acq_ppm, seed);
       else $display("FAIL unit-servo acquisition seed %0d: %0d errors", seed, n_errors);
       $finish;
     end
