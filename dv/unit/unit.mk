@@ -18,7 +18,7 @@ UNIT_ARITH_BIN := $(BUILD)/unit_arith/Vwtt_unit_arith_tb
 UNIT_SERVO_BIN := $(BUILD)/unit_servo/Vwtt_unit_servo_tb
 UNIT_DDMTD_BIN  = $(BUILD)/unit_ddmtd_n$(1)/Vwtt_unit_ddmtd_tb
 
-.PHONY: unit unit-arith unit-ddmtd unit-servo unit-loop loop-check
+.PHONY: unit unit-arith unit-ddmtd unit-servo unit-loop loop-check loop-sweep
 
 unit: unit-arith unit-ddmtd unit-servo unit-loop
 
@@ -61,10 +61,17 @@ unit-ddmtd: $(call UNIT_DDMTD_BIN,10) $(call UNIT_DDMTD_BIN,14)
 	  "ddmtd_n14_m20 $(call UNIT_DDMTD_BIN,14) +SEED=5 +PPM=-20 +UPDATES=3" \
 	  "ddmtd_n14_phase $(call UNIT_DDMTD_BIN,14) +SEED=6 +PPM=0 +SWEEP=2 +UPDATES=1"
 
+# Acquisition at S = 24 from +20, -20 and +0.3 ppm. The bound on records from
+# FREQ_LOCK to PHASE_LOCK comes from the loop model's sweep at S = 24
+# (python3 dv/loop/sweep_lock.py --bound --sync-log2 24).
+SERVO_S24_BOUND ?= 178
 unit-servo: $(UNIT_SERVO_BIN)
 	@$(UNIT_RUN) $(UNIT_LOGS) \
 	  "servo_1 $(UNIT_SERVO_BIN) +SEED=1 +COUNT=3000" \
-	  "servo_2 $(UNIT_SERVO_BIN) +SEED=2 +COUNT=3000"
+	  "servo_2 $(UNIT_SERVO_BIN) +SEED=2 +COUNT=3000" \
+	  "servo_s24_p20 $(UNIT_SERVO_BIN) +SEED=3 +ACQUIRE=24 +PPM=20 +PHASE_BOUND=$(SERVO_S24_BOUND)" \
+	  "servo_s24_m20 $(UNIT_SERVO_BIN) +SEED=4 +ACQUIRE=24 +PPM=-20 +PHASE_BOUND=$(SERVO_S24_BOUND)" \
+	  "servo_s24_near0 $(UNIT_SERVO_BIN) +SEED=5 +ACQUIRE=24 +PPM=0.3 +PHASE_BOUND=$(SERVO_S24_BOUND)"
 
 unit-loop:
 	@mkdir -p $(UNIT_LOGS)
@@ -72,7 +79,15 @@ unit-loop:
 	  && echo "PASS unit-loop self-test" \
 	  || { cat $(UNIT_LOGS)/loop.log; echo "FAIL unit-loop self-test"; exit 1; }
 
-# Logged closed-loop runs of the top-level tests against the loop model
-LOOP_LOGS ?= $(wildcard $(BUILD)/*.csv)
+# Logged closed-loop runs of the top-level tests against the loop model, by
+# default the CI seeds of lock_10km and steady_state at 2^10 and of
+# lock_full_ratio at 2^14. A missing log fails.
+LOOP_LOGS ?= $(BUILD)/dv_logs_n10/lock_10km_43.csv $(BUILD)/dv_logs_n10/steady_state_44.csv \
+  $(BUILD)/dv_logs_n14/lock_full_ratio_45.csv
 loop-check:
 	@python3 $(UNIT_DV)/loop/check_loop.py $(LOOP_LOGS)
+
+# Acquisition sweep of the loop model over start error, offset at PHASE entry
+# and the legal phase-loop gains, outside CI
+loop-sweep:
+	@python3 $(UNIT_DV)/loop/sweep_lock.py
