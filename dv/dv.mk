@@ -43,10 +43,15 @@ DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
   $(DV_DIR)/tests/wtt_tests_reset.svh $(DV_DIR)/tests/wtt_tests_fault.svh
 
 # One C++ file per Verilator output file, never grouped, so that a compiler
-# cache recompiles only the files that an RTL change touches
+# cache recompiles only the files that an RTL change touches.
+# DV_COPT goes to the per-cycle code and the runtime library only. The code
+# that runs once (construction, coverage point tables) keeps Verilator's
+# unoptimized default, because gcc took over 15 minutes on one such file of
+# the coverage bench at -O2 and 8 s at -O0.
 DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
   --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) $(addprefix -G,$(DV_PARAMS)) \
-  -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) -CFLAGS $(DV_COPT) --output-groups 0
+  -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) --output-groups 0 \
+  -MAKEFLAGS OPT_FAST=$(DV_COPT) -MAKEFLAGS OPT_GLOBAL=$(DV_COPT)
 
 # Compiler cache, used when installed (OBJCACHE= turns it off)
 OBJCACHE ?= $(if $(shell command -v ccache 2>/dev/null),ccache)
