@@ -18,14 +18,16 @@ else
   entries=$list
 fi
 
+# Wall time depends on the load of the machine, processor time much less
 run_one() {
-  local name=$1 seed=$2 log="$logdir/$1_$2.log" start end rc
+  local name=$1 seed=$2 log="$logdir/$1_$2.log" start end rc cpu TIMEFORMAT='%U %S'
   shift 2
   start=$(date +%s.%N)
-  "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" $runargs "$@" > "$log" 2>&1
+  cpu=$({ time "$bin" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" $runargs "$@" > "$log" 2>&1; } 2>&1)
   rc=$?
   end=$(date +%s.%N)
   awk -v a="$start" -v b="$end" 'BEGIN {printf "WALL %.2f\n", b - a}' >> "$log"
+  echo "$cpu" | awk '{printf "CPU %.2f\n", $1 + $2}' >> "$log"
   echo "EXIT $rc" >> "$log"
 }
 export -f run_one
@@ -39,17 +41,18 @@ while read -r name seed _; do
   [ -z "$name" ] && continue
   log="$logdir/${name}_${seed}.log"
   wall=$(awk '/^WALL/ {printf "%.1f", $2}' "$log")
+  cpu=$(awk '/^CPU/ {printf "%.1f", $2}' "$log")
   if grep -q "^EXIT 0$" "$log" && grep -q "^TEST $name SEED $seed PASS$" "$log"; then
     passed=$((passed + 1))
-    echo "PASS  $name seed $seed (${wall} s)"
+    echo "PASS  $name seed $seed (${wall} s, processor ${cpu} s)"
   else
     failed=$((failed + 1))
     reason=$(awk -v n="$name" '$1 == n {$1 = ""; sub(/^ /, ""); print; exit}' "$known" 2>/dev/null)
     if [ -n "$reason" ]; then
-      echo "KNOWN $name seed $seed (${wall} s): $reason"
+      echo "KNOWN $name seed $seed (${wall} s, processor ${cpu} s): $reason"
     else
       blocking=$((blocking + 1))
-      echo "FAIL  $name seed $seed (${wall} s), log $log"
+      echo "FAIL  $name seed $seed (${wall} s, processor ${cpu} s), log $log"
     fi
   fi
 done <<< "$entries"
