@@ -7,7 +7,7 @@ copy of the repository and run against the test named in the row.
 
   mutants.py draw PREFIX=TEST ... [--count N] [--seed S]  add rows (never rewrites);
       PREFIX matches the file name after wtt_, the longest match wins
-  mutants.py run [--only ID,...] [--jobs J] [--limit S] [--copies]  apply and run each row
+  mutants.py run [--only ID,...] [--jobs J] [--limit S] [--copies] [--waived]  apply and run each row
   mutants.py schema  build the schema bench of the top-level rows alone
 
 The test column names a top-level test of the suite, a unit bench target
@@ -16,7 +16,8 @@ module, or on a wrapper of that name in formal/ that models the module's
 environment. Top-level rows share one schema bench (see below) unless
 --copies is given. A run fails on a survivor and on a row that could not be
 run (no build, time-out, crash or an undecided proof). A row whose drawn line
-was rewritten leaves the table and is named in the summary.
+was rewritten leaves the table and is named in the summary. A waived row is
+reported with its waiver and not run, unless --waived is given.
 """
 import argparse
 import json
@@ -574,10 +575,23 @@ def run(args):
         rows = [by_id[name] for name in args.only.split(",") if name in by_id]
     if not rows:
         sys.exit("no mutant selected")
+    waived = waivers()
+    if len(waived) > MAX_WAIVERS:
+        sys.exit(f"more than {MAX_WAIVERS} waivers")
+
+    # A waived row is reported from its waiver and not run again, unless
+    # --waived asks for it. Its line must still exist.
+    outcomes = {}
+    held = [] if args.waived else [row for row in rows if row["id"] in waived]
+    for row in held:
+        outcomes[row["id"]] = "line gone" if locate(row) is None else "waived, not run"
+        print(f"{row['id']} {row['file']} {row['test']} {outcomes[row['id']]}", flush=True)
+    listed = rows
+    rows = [row for row in rows if row not in held]
+
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     print(f"{len(rows)} mutants, {jobs} at a time, {args.limit} s limit each", flush=True)
     start = time.monotonic()
-    outcomes = {}
 
     def report(row, outcome, seconds):
         outcomes[row["id"]] = outcome
@@ -637,13 +651,11 @@ def run(args):
                 for future in pending[len(own):]:
                     report(*future.result())
 
-    results = [(row["id"], outcomes[row["id"]]) for row in rows]
-    waived = waivers()
-    if len(waived) > MAX_WAIVERS:
-        sys.exit(f"more than {MAX_WAIVERS} waivers")
+    results = [(row["id"], outcomes[row["id"]]) for row in listed]
     killed = [r for r in results if r[1] in ("killed", "equivalent")]
-    # A waiver covers a survivor or an undecided proof, never a row that did not run
-    open_ended = ("SURVIVED", "undecided")
+    # A waiver covers a survivor, an undecided proof or a waived row held back,
+    # never a row that failed to run
+    open_ended = ("SURVIVED", "undecided", "waived, not run")
     survived = [r for r in results if r[1] in open_ended and r[0] not in waived]
     excused = [r for r in results if r[1] in open_ended and r[0] in waived]
     # A row whose drawn line has been rewritten leaves the table's count, as
@@ -684,6 +696,8 @@ def main():
     r.add_argument("--limit", type=int, default=3600, help="wall-clock seconds per mutant")
     r.add_argument("--copies", action="store_true",
                    help="run the top-level rows on copies of their own, not on the schema")
+    r.add_argument("--waived", action="store_true",
+                   help="run the waived rows too, instead of reporting them from their waivers")
     b = sub.add_parser("schema", help="build the schema bench of the top-level rows only")
     b.add_argument("--limit", type=int, default=3600)
     args = parser.parse_args()
