@@ -26,18 +26,14 @@ COV_UNIT_CMD = $(MAKE) --no-print-directory -k unit-arith unit-ddmtd unit-servo 
 COV_SUITE_CMD = $(COV_SCRIPT) suite $(abspath $(COV_BIN)) $(COV_RUN_DIR) $(DV_DIR)/tests.list \
   $(DV_DIR)/known_issues.list $(DV_JOBS) "$(COV_RUN_ARGS)"
 COV_REPORT_CMD = $(COV_SCRIPT) report $(COV_RUN_DIR) $(COV_OUT_DIR) $(COV_DIR)/exclusions.txt \
-  $(COV_TARGET) $(COV_BIN_DIR)/src
+  $(COV_TARGET) $(DV_DIR)/known_issues.list
 
 .PHONY: coverage coverage-build coverage-report
 
 coverage-build: $(COV_BIN)
 
-# The RTL is copied beside the binary, so exclusions resolve against the
-# source that was built
 $(COV_BIN): $(COV_SRCS) $(DV_INCS) $(shell cat $(DV_RTL_F) 2>/dev/null) $(DV_RTL_F)
-	@rm -rf $(COV_BIN_DIR)/src
-	@mkdir -p $(COV_BIN_DIR)/src
-	@cp -r rtl $(COV_BIN_DIR)/src/
+	@mkdir -p $(COV_BIN_DIR)
 	verilator $(COV_VFLAGS) -Mdir $(COV_BIN_DIR) $(addprefix -f ,$(DV_RTL_F)) $(COV_SRCS) \
 	  > $(COV_BIN_DIR)/build.log 2>&1 || { tail -40 $(COV_BIN_DIR)/build.log; exit 1; }
 
@@ -47,12 +43,19 @@ $(COV_BIN): $(COV_SRCS) $(DV_INCS) $(shell cat $(DV_RTL_F) 2>/dev/null) $(DV_RTL
 
 # Runs the tests of make test once, on coverage builds, with the same verdict
 # lines. Fails on a test failure not listed as known or on the coverage report.
+# The unit benches build and run beside the suite, whose longest tests start
+# first.
 coverage: $(COV_BIN)
 	@rm -rf $(COV_RUN_DIR)
 	@mkdir -p $(COV_RUN_DIR)
 	@tests=PASS; \
-	$(COV_UNIT_CMD) || { tests=FAIL; echo "FAIL unit unit.mk - -" >> $(COV_RUN_DIR)/runs.txt; }; \
+	{ $(COV_UNIT_CMD) > $(COV_RUN_DIR)/unit.txt 2>&1 \
+	  || echo "FAIL unit unit.mk - -" >> $(COV_RUN_DIR)/runs.txt; } & \
+	unit=$$!; \
 	$(COV_SUITE_CMD) || tests=FAIL; \
+	wait $$unit; \
+	cat $(COV_RUN_DIR)/unit.txt; \
+	if grep -q "^FAIL unit unit.mk" $(COV_RUN_DIR)/runs.txt; then tests=FAIL; fi; \
 	cov=PASS; \
 	$(COV_REPORT_CMD) || cov=FAIL; \
 	echo "make coverage: tests $$tests, coverage $$cov"; \

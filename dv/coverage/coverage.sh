@@ -4,7 +4,7 @@
 # =============================================================================
 # Usage: coverage.sh suite BIN RUNDIR LIST KNOWN JOBS "RUNARGS"
 #        coverage.sh unit RUNDIR LOGDIR "NAME BINARY ARGS..." ...
-#        coverage.sh report RUNDIR OUTDIR EXCLUSIONS TARGET SRCROOT
+#        coverage.sh report RUNDIR OUTDIR EXCLUSIONS TARGET KNOWN
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 
@@ -96,7 +96,7 @@ if [ "$1" != report ] || [ $# -lt 6 ]; then
   echo "coverage.sh: unknown mode or missing arguments: $*" >&2
   exit 2
 fi
-rundir=$2 outdir=$3 exclusions=$4 target=$5 srcroot=$6
+rundir=$2 outdir=$3 exclusions=$4 target=$5 known=$6
 rm -rf "$outdir"
 mkdir -p "$outdir"
 bad=0
@@ -132,23 +132,89 @@ if [ ${#dats[@]} -eq 0 ]; then
   echo "COVERAGE FAIL: no passing run to merge"
   exit 1
 fi
+echo "${#dats[@]} of $nruns runs merged"
+[ -s "$outdir/not_merged.txt" ] && cat "$outdir/not_merged.txt"
 
-# Merge, lcov export and annotated sources
-verilator_coverage --write "$outdir/merged.dat" "${dats[@]}" > "$outdir/merge.log" 2>&1 \
-  && verilator_coverage --write-info "$outdir/merged.info" "$outdir/merged.dat" \
-    >> "$outdir/merge.log" 2>&1 \
-  && verilator_coverage --annotate "$outdir/annotated" --annotate-min 1 "$outdir/merged.dat" \
-    >> "$outdir/merge.log" 2>&1
-if [ $? -ne 0 ]; then
+# Merge and lcov export
+lcov_run() {
+  lcov --config-file "$here/lcovrc" "$@" >> "$outdir/lcov.log" 2>&1 \
+    || { tail -5 "$outdir/lcov.log"; echo "COVERAGE FAIL: lcov $*"; exit 1; }
+}
+if ! { verilator_coverage --write "$outdir/merged.dat" "${dats[@]}" \
+  && verilator_coverage --write-info "$outdir/code.info" "$outdir/merged.dat" \
+  && verilator_coverage --filter-type user --write-info "$outdir/points.info" "$outdir/merged.dat"; } \
+  > "$outdir/merge.log" 2>&1; then
   cat "$outdir/merge.log"
   echo "COVERAGE FAIL: verilator_coverage"
   exit 1
 fi
 
-awk -v target="$target" -v merged="${#dats[@]}" -v nruns="$nruns" -v excl="$exclusions" \
-  -v outdir="$outdir" -v srcroot="$srcroot" -v info="$outdir/merged.info" \
-  -f "$here/coverage_report.awk" "$outdir/merged.dat" || bad=1
-[ -s "$outdir/not_merged.txt" ] && cat "$outdir/not_merged.txt"
+# RTL without the bound checkers, whose cover statements are the only user
+# points under rtl/, with the exclusions applied file by file
+lcov_run --extract "$outdir/code.info" 'rtl/*' --output-file "$outdir/rtl_all.info"
+lcov_run --remove "$outdir/rtl_all.info" 'rtl/sva/*' --output-file "$outdir/rtl_all.info"
+excluded=$(grep -v '^\s*#' "$exclusions" | awk -F '\t+' 'NF {print $1}' | sort -u)
+parts=()
+for file in $excluded; do
+  omit=()
+  while IFS=$'\t' read -r row_file pattern reason; do
+    [ "$row_file" = "$file" ] || continue
+    [ -n "$reason" ] || { echo "COVERAGE FAIL: exclusion without a reason: $file $pattern"; exit 1; }
+    omit+=(--omit-lines "$pattern")
+  done < <(grep -v '^\s*#' "$exclusions" | tr -s '\t')
+  lcov_run --extract "$outdir/rtl_all.info" "$file" "${omit[@]}" --output-file "$outdir/part_${file//\//_}.info"
+  parts+=(--add-tracefile "$outdir/part_${file//\//_}.info")
+done
+# shellcheck disable=SC2086
+lcov_run --remove "$outdir/rtl_all.info" $excluded --output-file "$outdir/rtl_rest.info"
+lcov_run --add-tracefile "$outdir/rtl_rest.info" "${parts[@]}" --output-file "$outdir/rtl.info"
+
+# Figures and thresholds
+lcov --config-file "$here/lcovrc" --list "$outdir/rtl.info" 2>&1 | grep -v '^Message summary\|no messages'
+if ! lcov --config-file "$here/lcovrc" --summary "$outdir/rtl.info" \
+  --fail-under-lines "$target" --fail-under-branches "$target" > "$outdir/summary.txt" 2>&1; then
+  bad=1
+fi
+cat "$outdir/summary.txt"
+grep -q '^  lines\.*: [0-9.]*%' "$outdir/summary.txt" \
+  && grep -q '^  branches\.*: [0-9.]*%' "$outdir/summary.txt" \
+  || { echo "COVERAGE FAIL: no line or branch figure from lcov"; bad=1; }
+
+# Test plan cover points: a point without hits fails unless it is a known issue
+lcov_run --extract "$outdir/points.info" 'dv/coverage/*' --output-file "$outdir/plan.info"
+awk -v src="$here/wtt_cov_points.sv" -v known="$known" '
+  BEGIN {
+    while ((getline row < known) > 0) {
+      split(row, field, " ")
+      if (row !~ /^#/) listed[field[1]] = 1
+    }
+    while ((getline row < src) > 0) {
+      n++
+      if (match(row, /^[ \t]*c_[A-Za-z0-9_]+[ \t]*:/)) {
+        label = substr(row, RSTART, RLENGTH)
+        gsub(/[ \t:]/, "", label)
+      }
+      name[n] = label
+    }
+  }
+  # A cover statement over several lines has a DA row on each
+  /^DA:/ {
+    split(substr($0, 4), da, ",")
+    point = name[da[1]]
+    if (!(point in hits)) order[++points] = point
+    if (da[2] > hits[point]) hits[point] = da[2]
+  }
+  END {
+    for (i = 1; i <= points; i++) {
+      point = order[i]
+      verdict = hits[point] > 0 ? "HIT" : (point in listed) ? "KNOWN" : "MISS"
+      printf "  %-32s %-5s %d\n", point, verdict, hits[point]
+      hit += verdict == "HIT"
+      missed += verdict == "MISS"
+    }
+    printf "test plan cover points: %d of %d hit\n", hit, points
+    exit (points == 0 || missed > 0)
+  }' "$outdir/plan.info" || { echo "COVERAGE FAIL: test plan cover point missed or none found"; bad=1; }
 
 if [ "$bad" -ne 0 ]; then
   echo "COVERAGE FAIL"
