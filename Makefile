@@ -71,8 +71,9 @@ endif
 # Mutants: deliberate one-line faults, each run on a copy against its test
 # -----------------------------------------------------------------------------
 
+# Waived rows are reported from dv/mutants/waivers.tsv; MUTANT_ARGS=--waived runs them
 mutants:
-	python3 dv/mutants/mutants.py run $(if $(MUTANTS),--only $(MUTANTS))
+	python3 dv/mutants/mutants.py run $(if $(MUTANTS),--only $(MUTANTS)) $(MUTANT_ARGS)
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
