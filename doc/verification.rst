@@ -1,0 +1,520 @@
+=============================================================================
+Wasatch-TTC Verification Environment
+=============================================================================
+
+1 Testbench
+===========
+
+The top-level testbench (``wtt_tb_top``) joins two nodes, a master node and
+a slave node, across a modeled link. Each node (``wtt_tb_node``) holds one
+``wtt_core`` with its own oscillator model, APB model and true-time
+monitor. Port p of one node is connected to port p of the other by two link
+models, one per direction, and each direction carries its own user traffic.
+The testbench is module-based SystemVerilog with tasks and bus-functional
+models, built by Verilator with ``--timing`` and a timescale of 1 fs, so the
+helper clock's period and the 5 ps jitter are held exactly. A test is chosen
+at run time by ``+TEST`` and ``+SEED``, and every test ends with one verdict
+line, ``TEST <name> SEED <seed> PASS`` or ``FAIL``.
+
+The bench is built once per DDMTD ratio (``LOG2N``, 10 by default and 14 for
+the full ratio). The core parameters of the bench top follow the build
+options (``DV_PARAMS``), so each shipped build runs on the same bench.
+Verilator writes one C++ file per output file, and each is compiled through
+ccache when it is installed (``OBJCACHE=`` turns it off), so a copy with one
+changed RTL line recompiles only the files that the change touches.
+
+1.1 Models
+----------
+
+The following table lists the models of the bench.
+
+===================  =====================  =======================================================
+Model                Module                 Contents
+===================  =====================  =======================================================
+PCS and fiber        ``wtt_link_bfm``       PCS latencies, fiber delay, bitslip and lane, recovered
+                                            clock and error injection, one per direction and port
+VCXO and DAC         ``wtt_vcxo_bfm``       Local clock with start error, DAC pull, wander and
+                                            jitter, and the DDMTD helper clock
+User traffic         ``wtt_traffic_bfm``    Frame generator on one side, frame checker on the other
+APB                  ``wtt_apb_bfm``        APB4 master with the firmware calls
+True time            ``wtt_truetime_mon``   Time base value at every clk edge of one node
+Exchange arithmetic  ``wtt_ref_pkg``        Reference model of the round trip, delay and offset
+Servo                ``wtt_ref_servo_pkg``  Transaction-level reference model of the servo
+===================  =====================  =======================================================
+
+1.2 PCS and Fiber
+-----------------
+
+The link model samples the transmitting node's PCS output on its clock and
+delivers it to the receiving node after the transmit PCS latency, the fiber
+delay, one character and the receive PCS latency. Each direction has its own
+fiber delay, so the asymmetry of a port is the ratio of its two fibers. At
+bring-up every link gets random PCS latencies between 15 and 40 ns, a random
+bitslip from 0 to 19 bits and a random character lane. The loop tests use
+a 10 km fiber (49 us each way), and ``exchange_e2e`` draws fibers of 45 to
+52 us with up to 2 % asymmetry. The calibration written to both nodes is
+computed from the modeled link.
+
+The recovered clock runs at the transmitting node's rate, shifted by the
+link delay and the bitslip. A realignment drops ``pcs_rx_aligned``, draws a
+new bitslip and lane, and raises alignment again four cycles after the
+hold that the test gives. A disabled link stops its receive clock.
+
+Faults are injected on whole words, each armed for one occurrence by the
+test. The following table lists them.
+
+=====  ===================================================================
+Fault  Effect
+=====  ===================================================================
+0      The next message of the given kind is dropped
+1      The next message of the given kind gets a bad CRC
+2      The next message of the given kind gets a new sequence number
+3      The next marker of the given kind gets a code error
+4      A word of the next message of the given kind gets a code error
+5      A FOLLOW_UP is placed in the fill slots right behind its SYNC
+6      A number of fill words get code errors
+=====  ===================================================================
+
+The model records the transmit edge and stamp of every marker it carries,
+and the true arrival of every marker it delivers, corrected for the lane
+and the bitslip. These records are the reference for t1 to t4.
+
+1.3 Oscillator and DAC
+----------------------
+
+The local clock of each node has a start error in ppm, a pull set by the
+last DAC word loaded (50 ppm over 2^19 codes, limited to a pull range of
++/-50 ppm unless a test narrows it), an optional sinusoidal wander and white
+Gaussian jitter on every edge. Tests that measure timing use 5 ps RMS. The
+DAC loads a word only while the node's clk reset input is released. The
+helper clock runs at N/(N+1) of the local clock, with its own jitter.
+
+1.4 Traffic
+-----------
+
+The traffic model sends user frames (SOF, up to 528 data words, EOF) between
+IDLE words, starting a frame with a given chance per fill word. A test can
+make every frame of maximum length. The receiving side checks every frame
+word against what was sent and counts frames, words and mismatches. The
+tests that carry traffic fail on any mismatch.
+
+1.5 APB and Firmware Calls
+--------------------------
+
+The APB model drives one access at a time and queues its callers. A
+register access that must succeed and gets ``pslverr`` is counted, and the
+count is added to the test's errors at the end. The following table lists the
+firmware calls that the tests use.
+
+====================  ========================================================
+Call                  Action
+====================  ========================================================
+``tt_set_role``       Role of one port
+``tt_set_roles``      Roles of both ports in one write
+``tt_set_calib``      tx_fixed, rx_fixed and alpha of one port
+``tt_enable``         Servo, PPS and event enables
+``tt_wait_lock``      Wait for FREQ_LOCK, then PHASE_LOCK, with a timeout
+``tt_read_record``    The last exchange record
+``tt_read_offset``    The offset of the last exchange
+``tt_read_time``      The time and epoch snapshot
+``tt_pop_event``      One event timestamp
+``tt_step``           A relative or absolute step of the time base
+``read_count``        One counter of one port
+====================  ========================================================
+
+1.6 Random Initial State
+------------------------
+
+Every flop of the design starts from a random value drawn
+from the run's seed (``--x-initial unique``, ``--x-assign unique`` and
+``+verilator+rand+reset+2``), and ``+verilator+rand+reset+0`` starts them at
+zero instead. Every reset is asserted at 500 fs, before the first clock
+edge, so each flop sees the asynchronous assertion, and the tests start
+after it. ``random_init`` runs bring-up and exchanges with two more seeds.
+
+Random values are not given edges at time 0, because that would clock every
+bench monitor and assertion on the random state. A flop behind a reset
+synchronizer whose output starts at 0 then sees no reset until its clock
+runs, so a port whose receive clock starts after its reset is released can
+count one link_down at the start of a run. For this reason
+``regs_read_clear`` clears the counters after link-up, and the handshake
+checker's delivery assertion is checked only while the destination is out
+of reset.
+
+2 Checks
+========
+
+2.1 Exchange Records
+--------------------
+
+Every record that the slave node publishes while its clk domain is out of
+reset is checked against the reference model, computed from the record's own
+t1 to t4 and the slave's calibration. The following table lists the
+comparison.
+
+======================================  ===========================================
+Field                                   Rule
+======================================  ===========================================
+rtt                                     Equal
+delay, offset                           Within one LSB
+offset_wide, offset_sec, offset_subsec  Equal
+Discard                                 A record that the model discards for its
+                                        round trip must not be published
+======================================  ===========================================
+
+The master node must publish no record. Records equal to the model in delay
+and offset are counted as exact, and the count is printed at the end of
+every test. ``exchange_e2e`` also compares the APB view of the last record
+with the record seen inside the core.
+
+2.2 True Time
+-------------
+
+The true-time monitor stores, for the last 2^18 clk edges of its node, the
+edge time and the time base value and epoch of that cycle. From it and the
+link records the bench finds what each timestamp of a record should have
+been. The following table lists the checks. t2, t4 and the offset are
+checked only for records that are not coarse.
+
+=======  ====================================================  ===============
+Value    Reference                                             Limit
+=======  ====================================================  ===============
+t1       Master time at the SYNC's transmit edge plus its      Equal
+         tx_fixed, with its epoch
+t3       Slave time at the DELAY_REQ's transmit edge, with     Equal
+         its epoch
+t2       Slave time at the SYNC's true arrival                 30 ps
+t4       Master time at the DELAY_REQ's true arrival, less     30 ps
+         its rx_fixed
+offset   Slave minus master time at the SYNC's arrival from    50 ps
+         the fiber
+=======  ====================================================  ===============
+
+The limits of t2, t4 and the offset are widened by the drift of the
+frequency difference between the nodes over the age of the averaged DDMTD
+phase. A test can set other limits or turn the true-time checks off, as
+``exchange_e2e`` does for its part that checks the arithmetic alone.
+
+2.3 Assertions
+--------------
+
+The checkers in ``rtl/sva`` are bound into the units and carry the
+concurrent assertions on handshakes, FIFOs and invariants. The property
+modules of the formal proofs are bound as well, in their concurrent form.
+Both run in every simulation, the unit benches included, and a failing
+assertion stops the run. Every test also has a watchdog on master clock
+cycles.
+
+2.4 Servo and Loop Models
+-------------------------
+
+The servo's transaction-level reference model (``wtt_ref_servo_pkg``)
+gives the expected behaviour in the servo unit bench, which compares the
+unit with it after every input change and counts the rules the model
+takes. In the two-node bench the loop tests check the servo through its
+registers and outputs, and each writes an exchange log (CSV) with the
+record, the true offset, the frequency error, the DAC word and the servo
+state of every update.
+
+The loop model in ``dv/loop`` is a NumPy and SciPy floating-point model of
+the servo on the VCXO. ``check_loop.py`` reads an exchange log and checks
+the DAC word's range, each update's word step against the PI law, the
+frequency loop's settling and the phase loop's step response envelope and
+steady state against the model. ``make unit`` runs its self-test, in which a
+generated good log must pass and three logs with a planted fault (a wrong
+frequency gain, a wrong phase gain, a loop that does not move) must fail.
+``make loop-check`` runs it on the logs named by ``LOOP_LOGS``. It is not a
+step of CI.
+
+3 Unit Benches
+==============
+
+The hardest units have benches of their own, run by ``make unit``. Each run
+prints one verdict line. The following table lists them.
+
+===============  ==========================  =====================================  ==============================
+Target           Unit                        Runs                                   Reference
+===============  ==========================  =====================================  ==============================
+``unit-arith``   Exchange arithmetic         Two seeds of 1,500 exchanges, corners  Independent 192-bit model in
+                                             and random over the full alpha and     the bench, cross-checked with
+                                             round-trip ranges, inputs changed      ``wtt_ref_pkg``
+                                             while busy
+``unit-ddmtd``   DDMTD detector and merger   +20 and -20 ppm and a phase sweep      True edge times of the bench
+                                             over a period and the wrap at N =      clocks, with an error budget
+                                             2^10, and +20 and -20 ppm and four     from the jitter
+                                             phase points at N = 2^14
+``unit-servo``   Servo                       Two seeds, each a directed sequence    ``wtt_ref_servo_pkg``, every
+                                             through the rules, then 3,000 random   rule of the model taken
+                                             events
+``unit-loop``    Loop model                  Self-test on generated logs            Planted faults must fail
+===============  ==========================  =====================================  ==============================
+
+4 Test Suite
+============
+
+4.1 Running
+-----------
+
+``make test`` builds the bench, runs the unit benches and then every line
+of ``dv/tests.list`` (test name, seed and plusargs), ``DV_JOBS`` at a time.
+A run passes when its log holds its PASS line and the simulator exits with
+0. A failing test that is named in ``dv/known_issues.list`` with its reason
+is reported as KNOWN and does not fail the target. Every other failure
+does. The summary gives the pass and fail counts. ``make test TEST=<name>
+SEED=<seed>`` runs one test, with plusargs in ``TEST_ARGS``. Logs go to
+``build/dv_logs_n<LOG2N>``.
+
+The following table lists the tests that run outside the suite.
+
+========================  ===============================================================
+Test                      Use
+========================  ===============================================================
+``steady_state``          Offset against true time over ``+SS_EXCHANGES`` exchanges
+                          (default 2,000) after phase lock, at ``+SS_SYNC_LOG2``
+                          (default 14)
+``lock_full_ratio``       Short acquisitions from +20 and -20 ppm at N = 2^14
+``speed``                 Simulation speed of the two nodes over 10 km with traffic
+                          (``make speed``)
+``link_selftest``         The link and traffic models against their own contract
+========================  ===============================================================
+
+In CI the unit benches and the suite run once, on the coverage builds of
+``make coverage``, with the verdicts of ``make test``. CI also runs
+``steady_state`` shortened to at least 200 exchanges, and
+``lock_full_ratio``. The 2,000-exchange runs, ``make steady-full`` at the
+full ratio and S = 2^17, and ``make options``, which runs ``build_options``
+on every shipped build, run outside CI.
+
+4.2 Contents
+------------
+
+The following table lists the tests of the suite by area. The tests that
+cover each finding of the design review are named in the Design Review.
+
+=======================  ====================================================================
+Area                     Tests
+=======================  ====================================================================
+Exchange and timing      exchange_e2e, latency_resets, phase_sweep, marker_behind_frame,
+                         followup_behind_sync, rollover_exchange, rollover_entry_open
+Steps and resets         master_step_frame, slave_step_merger, master_reset_midexchange,
+                         reset_each_domain, random_init, apb_window_rst, apb_window_presetn
+Link faults              link_drop_midexchange, bad_crc, code_errors, unknown_seq,
+                         exchange_timeout, marker_bit_error, link_idle_roles
+Servo and lock           lock_10km, lock_long_interval, holdover_relink, master_step_relock,
+                         coarse_holdover, freq_lock_kept, dac_saturation, dac_saturation_high
+Exchange engine          xchg_master_reset_sync_alias, xchg_master_reset_stale_dreq,
+                         xchg_master_reset_old_followup, xchg_marker_seq_double_error,
+                         xchg_marker_seq_double_error_s17, xchg_master_step_followup_late,
+                         xchg_slave_step_sync_in_merger, xchg_slave_step_during_arith,
+                         xchg_timeout_while_ready, xchg_slot_claim_during_arith,
+                         xchg_followup_first, xchg_stamp_first,
+                         xchg_same_cycle_stamp_followup, xchg_followup_claims_slot,
+                         xchg_ready_slot_busy_arith, xchg_late_delay_resp,
+                         xchg_old_sync_stamp_after_newer, xchg_event_crossing_busy,
+                         xchg_master_queue_full, xchg_role_loss_mid_exchange,
+                         xchg_ready_order
+Periphery                irq, events, pps, both_slave, collisions, regs_read_clear
+Build                    build_options
+=======================  ====================================================================
+
+Several tests also read state inside the core (the time base value,
+exchange records, servo status and the active calibration) besides the
+ports and registers.
+
+5 Coverage
+==========
+
+``make coverage`` builds the bench of ``make test`` once more with line and
+user coverage and the cover points of ``dv/coverage/wtt_cov_points.sv``,
+keeping its assertions, random initial state and parameters, and builds the
+unit benches with line coverage. It runs the unit benches and the suite
+once, with the verdicts of ``make test``, and then reports. Only passing
+runs are merged, and a passing run that leaves no readable coverage data
+fails the report. The step fails on a test failure that is not a known
+issue and on a line or branch figure below 90 %.
+
+Figures cover ``rtl/`` without ``rtl/sva/``, in the default build, with every
+instance of a source line merged. They are lines and branches as lcov counts
+them in the export of ``verilator_coverage``. The following table lists the
+definitions.
+
+========  ========================================================  ======================
+Figure    Counted items                                             Hit when
+========  ========================================================  ======================
+Lines     Source lines that carry a Verilator line or branch        A point on the line
+          point                                                     was reached
+Branches  Every arm of an ``if`` or ``else if`` chain (with the     The arm was taken
+          implied arm of a chain without ``else``), every ``case``
+          item and both arms of ``?:``
+========  ========================================================  ======================
+
+A ``case`` without ``default`` has no point for the value that matches no
+item, and conditions inside an expression are not counted. Each line of
+``dv/coverage/exclusions.txt`` names an RTL line by its file, its number and
+its text, the point kinds left out and the reason. Only points that cannot
+be reached in the default build are excluded (defensive defaults of state
+encodings that are never assigned, the arms of left-out features, and a
+constant function), and the report fails if an excluded point is reached or
+an exclusion matches no point.
+
+Cover points are reported with their hit counts from the coverage data,
+because ``get_coverage()`` returns 0 under Verilator. A cover point that is
+never hit is listed and does not fail the step. The following table lists
+the cover points.
+
+===============================  ===========================================================
+Cover point                      Reached when
+===============================  ===========================================================
+c_ddmtd_phase_across_wrap        The DDMTD beat phase crosses the wrap
+c_merger_stamp_below_wrap        A merger stamp lies within 1/16 period below the wrap
+c_merger_stamp_above_wrap        A merger stamp lies within 1/16 period above the wrap
+c_marker_behind_max_frame        A marker waits behind a frame of at least 500 words
+c_rollover_in_record             A published record spans a seconds rollover
+c_rollover_entry_open            A seconds rollover occurs while an exchange entry is open
+c_dac_rail_high                  The DAC word is at its upper rail in FREQ or PHASE
+c_dac_rail_low                   The DAC word is at its lower rail in FREQ or PHASE
+c_link_drop_mid_exchange         The slave port's link drops while an entry is open
+c_followup_opens_slot            A FOLLOW_UP opens a table entry ahead of its SYNC stamp
+c_sync_stamp_after_followup      A SYNC stamp joins an entry that its FOLLOW_UP opened
+c_event_fifo_overflow            An event FIFO drops a capture
+===============================  ===========================================================
+
+6 Mutants
+=========
+
+6.1 Table
+---------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults (M01 to M30), drawn once
+by ``mutants.py draw`` with ``shuf`` and a fixed seed from the RTL lines
+outside ``rtl/sva``, the package and the top, half of them in control logic.
+Declarations, comments and reset branches are not drawn. The fault of each
+line is the first operator of a fixed list that the line contains. The
+pairs ``==`` and ``!=``, ``&&`` and ``||``, ``+`` and ``-``, ``<`` and
+``>``, ``&`` and ``|``, and ``1'b1`` and ``1'b0`` are swapped, ``^``
+becomes ``|``, and ``!`` or ``~`` is dropped. Rows are only ever added. The following table lists the columns.
+
+=======  ==============================================================
+Column   Contents
+=======  ==============================================================
+id       M01 to M30
+file     RTL file
+line     Line number when the row was drawn
+kind     control or data
+test     A suite test, a unit bench target (``unit-...``), or
+         ``equiv:<module>`` for a proof of equivalence
+old      The line as drawn
+new      The line with its fault
+=======  ==============================================================
+
+The drawn line is followed through every later change of its file with
+``git diff`` from the commit that added the row. A row whose line was itself
+changed is reported as gone and leaves the count, because its fault no
+longer exists.
+
+6.2 Runs
+--------
+
+``make mutants`` runs every row, or the rows named by ``MUTANTS``, with a
+limit of 3,600 s each. A unit bench row and a proof row run on a copy of the
+repository with the fault applied. The product files are never changed.
+
+The top-level rows share one bench, the schema bench, under
+``build/mutants/schema``. In that copy the drawn line of every such row
+chooses between its old and new text on a package variable, which the bench
+sets from ``+MUTANT=N`` (N is the row's number, and 0 or no plusarg selects
+the product's text everywhere). The bench is built once for all of these
+rows, each row costs one run of its test, and the log must show the number
+that the bench read. Every test that a row uses also runs with
+``+MUTANT=0`` and must pass, or its rows count as not run. A row whose line
+cannot be written as such a choice runs on a copy of its own.
+
+A mutant is killed only by a failing check, the cycle watchdog or an
+assertion. A crash, a missing verdict, a build failure or a time-out is
+reported as not run and fails the target, as does a survivor.
+
+6.3 Proofs and Waivers
+----------------------
+
+A row marked ``equiv:<module>`` changes only a reset value and is proved
+equivalent on that module by a Yosys miter of the unit as in the repository
+and as mutated, with every flop free at the start and every reset held low
+in the first cycle, followed by ABC's ``dprove``. The module may be a
+wrapper in ``formal/`` that models the unit's environment, as
+``wtt_xchg_master_env`` does for M27. A proof that ends undecided counts as
+a survivor. At most two survivors may be waived, each with its reason in
+``dv/mutants/waivers.tsv``. M01 and M02 are waived there.
+
+7 Formal Proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of the handshake crossing, the
+event FIFO, the slave exchange table, the master response queue, the
+transmit framer and the time base, each with a cover task, and counts only
+an explicit PASS. Every property is written once as a one-expression
+assertion for Yosys and once as concurrent SVA, which is bound into the unit
+and runs in every Verilator simulation. The Formal Proofs document in
+``formal/`` gives each proof's size, mode and depth, its properties and the
+faults the proofs found.
+
+8 Protocol Models
+=================
+
+``make model`` checks the exchange protocol and the slave table with two
+Murphi models under rumur, outside CI. Each model is kept small enough to
+finish within five minutes.
+
+The message model joins a master port and a slave port by two ordered links
+that lose words, with a 3-bit sequence number, a two-entry table, two
+epochs per side, timeouts, steps on either side, master reset, role loss
+and link loss. It checks that every published exchange uses the four times
+of one SYNC of one master incarnation with matching epochs, that no
+timestamp is used twice, and that exchanges can always complete. The table
+model runs the slave engine cycle by cycle, with every input of one cycle
+taken in a fixed order, and checks that the arithmetic never reads an entry
+that changes under it and that only current-epoch records steer the servo.
+
+Besides the two models, variants with a planted fault or a rule removed
+must each fail with their own message. The following table lists them.
+
+==============  ==============================================  ==============================================
+Variant         Change                                          Expected failure
+==============  ==============================================  ==============================================
+msg_no_quiet    A reset master sends at once                    SYNC stamp for an entry that has t2
+msg_corrupt     A SYNC number can change undetected             Record mixes exchanges
+msg_fault1      A FOLLOW_UP carries the current epoch           Record mixes exchanges
+msg_fault2      The slave keeps a SYNC stamp of an old epoch    Entry is not one exchange
+table_fault1    A record takes the epoch at publish             Servo uses a record of an old epoch
+table_fault2    A ready entry can time out                      Arithmetic starts on a freed entry
+table_fault3    The arithmetic reads the entry when done        Entry changed under the arithmetic
+table_fault4    No epoch check on SYNC stamps                   Waiting entries hold stamps of another epoch
+==============  ==============================================  ==============================================
+
+The models leave out timestamp values and the arithmetic, which the
+reference model covers. They leave out real time, so timeouts, merger
+latency and the quiet period after reset are free events with guards. Link
+depths beyond two words and a master queue beyond one entry are left out,
+because larger sizes ran past five minutes, as are the second port and the
+message CRC.
+
+9 Gate-Level Benches
+====================
+
+The gate-level benches take the netlist of the default build from
+``make synth``. ``make gl-xcheck`` runs it in Icarus Verilog with the ASAP7
+cell models, from unknown state and with IDLE words on both ports. Every
+reset is asserted from the start and released away from clock edges. The
+bench checks the outputs held in reset against the reset values of the
+Interface Specification, reads registers after reset and checks their
+reset values or that they are known, and checks that every output is known
+once its domain has been out of reset for ten edges of its clock.
+
+``make gl-test`` puts the netlist into both nodes of the two-node bench
+under a shell named ``wtt_core``, which takes the signals that the bench
+observes inside the core from the ports of the netlist's own units. It runs
+one top-level test (``build_options`` with seed 36 at N = 2^14). The
+combinational cells are modelled by their TT Liberty functions and the two
+flop types by small models in ``dv/gl``. The netlist and its units are kept
+as modules of their own, so each unit is compiled once and shared by both
+nodes. The cell models carry no delays or timing checks, so the test checks
+the netlist's function and not its timing.
