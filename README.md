@@ -145,8 +145,9 @@ synthesis, layout and the gate-level benches run outside CI.
 
 ## Measured results
 
-The following table lists the figures measured on the RTL of commit 79b5de0,
-which later commits have not changed, except where a row names earlier RTL.
+The following table lists the measured figures. They were measured on the
+RTL of commit 79b5de0, which later commits have not changed, except where a
+row says earlier RTL or names another commit.
 Simulation figures come from two nodes across a modeled 10 km link with 5 ps
 RMS jitter on every clock edge, every flop starting from a random value, at
 the DDMTD ratio N and the sync interval S (in cycles) given. Lock and
@@ -161,7 +162,7 @@ loaded the machine.
 | Frequency lock at the longest interval from +20 ppm, then phase lock at S = 2^15 | 2 ms, 300 exchanges                                    | 0.186 ms with no SYNC sent, then 58.3 sync intervals (56 records), held over 8 more (earlier RTL, coverage bench)                                                                       | 2^10                    | 2^24, 2^15 | `make test TEST=lock_long_interval SEED=74`                                       |
 | Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst)     | mean within 50 ps, RMS at most 15 ps                   | 0.01 ps, 5.12 ps, 19.40 ps in 3,700 s of simulation                                                                                                                                     | 2^10                    | 2^14       | `make test TEST=steady_state SEED=44 TEST_ARGS=+SS_EXCHANGES=2000`                |
 | Steady-state offset at the full ratio (mean, RMS, worst)                         | mean within 50 ps, RMS at most 15 ps                   | -0.09 ps, 5.48 ps, 12.39 ps over 95 exchanges in 2,712 s of simulation (RTL of commit 9c1c7da)                                                                                          | 2^14                    | 2^17       | `make steady-full`                                                                |
-| Delay and offset against the reference model                                     | one LSB                                                | exact on every exchange                                                                                                                                                                 | 2^10                    | 2^14       | `make unit-arith`, `make test TEST=exchange_e2e`                                  |
+| Delay and offset against the reference model                                     | one LSB                                                | exact on every exchange (earlier RTL)                                                                                                                                                   | 2^10                    | 2^14       | `make unit-arith`, `make test TEST=exchange_e2e`                                  |
 | Marker arrival across rx resets on random bitslips                               | constant to the character                              | -1.56 to +0.39 ps from true arrival over 10 resets, the same range over 50 (earlier RTL)                                                                                                | 2^10                    | 2^14       | `make test TEST=latency_resets SEED=3` (50 resets, `TEST_ARGS=+RESETS=10` for 10) |
 | Arrival error over a phase sweep across the wrap (t2, t4, offset)                |                                                        | 10.26, 9.58, 8.72 ps worst (earlier RTL)                                                                                                                                                | 2^10                    | 2^14       | `make test TEST=phase_sweep SEED=4`                                               |
 | Phase lock after the DAC word leaves the lower / upper rail                      |                                                        | 135.0 / 133.0 sync intervals (the test allows 330)                                                                                                                                      | 2^10                    | 2^14       | `make test TEST=dac_saturation SEED=42`, `dac_saturation_high SEED=75`            |
@@ -234,7 +235,9 @@ file has not done.
   run spent 3,700 s in the 2,000-exchange steady state, which CI now
   shortens, and `.ci/run` has not been timed again since.
 - M01 and M02 are waived (`dv/mutants/waivers.tsv`), because their
-  equivalence proofs on `wtt_framer` end undecided.
+  equivalence proofs on `wtt_framer` end undecided. An earlier proof of M01
+  found a counterexample at depth 46 that was not examined and that later
+  runs did not reproduce.
 - M27 is proved equivalent on the master with the exchange engine's
   registered role (`formal/wtt_xchg_master_env.sv`), because the proof on
   the whole engine did not finish within the 3,600 s row limit.
