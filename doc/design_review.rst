@@ -193,24 +193,24 @@ in the draft.
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | ID           | Failing case                               | Severity | Fix                                    | Covered by                       |
 +==============+============================================+==========+========================================+==================================+
-| MC-2 Mixed   | Two bit errors in one 8b/10b character can | High     | Byte 2 of a marker is a check over its | marker_lost_replaced (the case   |
-| record,      | turn SYNC n+1 into SYNC n after SYNC n was |          | type and the low eight bits of its     | above) and marker_single_char.   |
-| reopened     | lost, with no code or disparity error. The |          | sequence number (type ^ seq[7:0] ^     |                                  |
-|              | slave pairs t1 of SYNC n with t2 of SYNC   |          | 0x5A), so any change confined to one   |                                  |
-|              | n+1 and publishes a record that is wrong   |          | data character fails it. Markers carry |                                  |
-|              | by about one sync interval. The round-trip |          | 8-bit numbers, and messages keep       |                                  |
-|              | check misses it whenever RTT_MAX exceeds   |          | 16-bit numbers under their CRC         |                                  |
+| MC-2 Mixed   | Two bit errors in one 8b/10b character can | High     | Byte 2 of a marker is a check over its | marker_lost_replaced (SYNC n     |
+| record,      | turn SYNC n+1 into SYNC n after SYNC n was |          | type and the low eight bits of its     | lost and SYNC n+1 changed into   |
+| reopened     | lost, with no code or disparity error. The |          | sequence number (type ^ seq[7:0] ^     | SYNC n, with RTT_MAX at its      |
+|              | slave pairs t1 of SYNC n with t2 of SYNC   |          | 0x5A), so any change confined to one   | reset value of 1 ms) and         |
+|              | n+1 and publishes a record that is wrong   |          | data character fails it. Markers carry | marker_single_char (one          |
+|              | by about one sync interval. The round-trip |          | 8-bit numbers, and messages keep       | character of a SYNC or DELAY_REQ |
+|              | check misses it whenever RTT_MAX exceeds   |          | 16-bit numbers under their CRC         | replaced).                       |
 |              | the sync interval, which the default       |          | (Interface Specification, sections     |                                  |
 |              | always does. A DELAY_REQ whose number is   |          | 7.1, 8.3 and 11).                      |                                  |
 |              | damaged gives the same.                    |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | MR-1 Master  | A DELAY_REQ reaches the master with a code | High     | An IDLE word ends BUSY (counted        | marker_master_discard: a         |
-| stuck in     | error in byte 2, and its receiver enters   |          | msg_bad, because the message is        | DELAY_REQ damaged at the master  |
-| discard      | DISCARD, which only a header or link loss  |          | unfinished) and ends DISCARD, because  | and a FOLLOW_UP check word       |
-|              | ended. The master never receives a header, |          | the words of a message take            | damaged at the slave, each       |
-|              | so with markers refused during DISCARD     |          | consecutive fill slots. A marker is    | followed by exchanges that       |
-|              | every later DELAY_REQ is refused, every    |          | refused in BUSY and in DISCARD and     | complete from the next SYNC.     |
-|              | slave entry times out, and the slave stays |          | counted marker_refused (Interface      |                                  |
+| stuck in     | error in byte 2, and its receiver enters   |          | msg_bad, because the message is        | DELAY_REQ with a code error in   |
+| discard      | DISCARD, which only a header or link loss  |          | unfinished) and ends DISCARD, because  | byte 2 at the master and a       |
+|              | ended. The master never receives a header, |          | the words of a message take            | FOLLOW_UP whose check word lost  |
+|              | so with markers refused during DISCARD     |          | consecutive fill slots. A marker is    | its K28.5 at the slave, each     |
+|              | every later DELAY_REQ is refused, every    |          | refused in BUSY and in DISCARD and     | followed by exchanges that       |
+|              | slave entry times out, and the slave stays |          | counted marker_refused (Interface      | complete from the next SYNC.     |
 |              | in HOLDOVER with the link up. With only    |          | Specification, section 8.4).           |                                  |
 |              | BUSY refusing, an IDLE damaged into a      |          |                                        |                                  |
 |              | DELAY_RESP header, or a FOLLOW_UP whose    |          |                                        |                                  |
@@ -218,11 +218,11 @@ in the draft.
 |              | next marker.                               |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | MR-2         | 0xE4 (D4.7) and 0xE1 (D1.7) differ in two  | High     | The transmit framer places a header    | marker_header_as_sync: FOLLOW_UP |
-| FOLLOW_UP    | bits of the 6b code with the same          |          | only in a fill slot whose next word is | headers turned into SYNC codes   |
-| header as    | disparity, so BC E4 h l turns into BC E1 h |          | also a fill word, and the info word    | with a user frame offered right  |
-| SYNC         | l with no code error. For one number in    |          | takes that slot (section 8.1). The     | behind each, and no record may   |
-|              | 256, l equals the check of (E1, h). A user |          | receiver refuses a marker whose next   | mix two SYNCs.                   |
-|              | frame may follow the header, so the        |          | word is a core word other than a       |                                  |
+| FOLLOW_UP    | bits of the 6b code with the same          |          | only in a fill slot whose next word is | headers changed into SYNC codes, |
+| header as    | disparity, so BC E4 h l turns into BC E1 h |          | also a fill word, and the info word    | one of them with a valid check,  |
+| SYNC         | l with no code error. For one number in    |          | takes that slot (section 8.1). The     | with short user frames offered   |
+|              | 256, l equals the check of (E1, h). A user |          | receiver refuses a marker whose next   | behind them, and no record may   |
+|              | frame may follow the header, so the        |          | word is a core word other than a       | mix two SYNCs.                   |
 |              | next-word rule sees no message word and    |          | marker or a header, or whose next word |                                  |
 |              | SYNC h is accepted. At S = 14 on 10 km,    |          | has a code error in its K28.5 or type  |                                  |
 |              | with h = N+1 to N+3 for a last SYNC N, the |          | character (section 8.3).               |                                  |
@@ -234,10 +234,10 @@ in the draft.
 |              | round trip of 6 to 67 us, below RTT_MAX.   |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | MR-3 Check   | A fixed ordered set BC T a b of the        | Medium   | The check of type t and number a never | marker_fixed_primitives: the     |
-| against IDLE | product's table, with b equal to the check |          | equals a, so no ordered set whose last | type character of IDLE and of    |
-| only         | of (E1, a), becomes SYNC a with certainty  |          | two data characters are equal (IDLE    | fixed primitives with equal last |
-|              | through one damaged type character.        |          | and the usual fixed primitives) can    | characters is damaged into each  |
-|              |                                            |          | become a marker through one damaged    | marker type.                     |
+| against IDLE | product's table, with b equal to the check |          | equals a, so no ordered set whose last | type character of IDLE, SOF and  |
+| only         | of (E1, a), becomes SYNC a with certainty  |          | two data characters are equal (IDLE    | EOF changed into each marker     |
+|              | through one damaged type character.        |          | and the usual fixed primitives) can    | type.                            |
+|              |                                            |          | become a marker through one damaged    |                                  |
 |              |                                            |          | character. A user set with variable    |                                  |
 |              |                                            |          | bytes passes with probability 2^-8,    |                                  |
 |              |                                            |          | which is stated as the residual rate.  |                                  |
