@@ -75,6 +75,9 @@ Fault  Effect
 6      A number of fill words get code errors
 =====  ===================================================================
 
+The marker protection tests also replace chosen characters of single words
+and drop whole words.
+
 The model records the transmit edge and stamp of every marker it carries,
 and the true arrival of every marker it delivers, corrected for the lane
 and the bitslip. These records are the reference for t1 to t4.
@@ -314,6 +317,9 @@ Exchange engine          xchg_master_reset_sync_alias, xchg_master_reset_stale_d
                          xchg_master_queue_full, xchg_role_loss_mid_exchange,
                          xchg_ready_order
 Periphery                irq, events, pps, both_slave, collisions, regs_read_clear
+Marker protection        marker_single_char, marker_lost_replaced, marker_master_discard,
+                         marker_header_as_sync, marker_fixed_primitives, marker_seq_wrap,
+                         marker_resp_extension
 Build                    build_options
 =======================  ====================================================================
 
