@@ -284,9 +284,10 @@ Test                      Use
 In CI the unit benches and the suite run once, on the coverage builds of
 ``make coverage``, with the verdicts of ``make test``. CI also runs
 ``steady_state`` shortened to at least 200 exchanges, and
-``lock_full_ratio``. The 2,000-exchange runs, ``make steady-full`` at the
-full ratio and S = 2^17, and ``make options``, which runs ``build_options``
-on every shipped build, run outside CI.
+``lock_full_ratio``. The 2,000-exchange runs (``make steady-2000`` and
+``make steady-full-2000``), ``make steady-full`` at the full ratio and
+S = 2^17, and ``make options``, which runs ``build_options`` on every
+shipped build, run outside CI.
 
 4.2 Contents
 ------------

@@ -114,28 +114,29 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 Verible, Icarus Verilog, rumur, lcov, NumPy with SciPy, and the OpenROAD
 flow for ASAP7. The following table lists the make targets.
 
-| Command                                                            | What it does                                                                                                                |
-|--------------------------------------------------------------------|-----------------------------------------------------------------------------------------------------------------------------|
-| `make lint`                                                        | Verilator `-Wall` and slang on every shipped build                                                                          |
-| `make elab`                                                        | Yosys elaboration, checked for latches, loops and undriven or multiply driven nets                                          |
-| `make test`                                                        | Unit benches, then the suite of `dv/tests.list`, with a pass and fail count                                                 |
-| `make test TEST=phase_sweep SEED=4`                                | One test with one seed (plusargs in `TEST_ARGS`)                                                                            |
-| `make test LOG2N=14`                                               | The suite at the full DDMTD ratio (CI uses 10)                                                                              |
-| `make unit`                                                        | Unit benches of the arithmetic, the DDMTD with the merger, and the servo                                                    |
-| `make formal`                                                      | SymbiYosys proofs of the crossing, event FIFO, exchange table, master queue, tx framer and time base                        |
-| `make coverage`                                                    | `make test` once on coverage builds, then line and branch coverage from `verilator_coverage` and lcov, and the cover points |
-| `make mutants`                                                     | The mutant table, or the rows named by `MUTANTS=M01,M02`                                                                    |
-| `make speed`                                                       | Simulation speed of the two-node bench                                                                                      |
-| `make test TEST=steady_state SEED=44 TEST_ARGS=+SS_EXCHANGES=2000` | Steady state over 2,000 exchanges at N = 2^10 (outside CI)                                                                  |
-| `make steady-full`                                                 | Steady state at the full ratio and S = 2^17 (outside CI)                                                                    |
-| `make loop-check LOOP_LOGS="build/dv_logs_n10/*.csv"`              | Exchange logs of the closed-loop tests against the loop model                                                               |
-| `make options`                                                     | The `build_options` test on every shipped build, each built in its own folder                                               |
-| `make model`                                                       | Murphi model checks of the exchange protocol (outside CI)                                                                   |
-| `make synth`                                                       | Synthesis and timing of the full design on ASAP7                                                                            |
-| `make pnr`                                                         | Layout of each unit alone on ASAP7, or of the units named by `UNITS="wtt_merger"`                                           |
-| `make pnr-signoff`                                                 | Timing of the routed units of `make pnr` again against the current SDC                                                      |
-| `make gl-xcheck`                                                   | Synthesized netlist in Icarus from unknown state, outputs checked after reset                                               |
-| `make gl-test`                                                     | Synthesized netlist in both nodes of the two-node bench, one top-level test                                                 |
+| Command                                               | What it does                                                                                                                |
+|-------------------------------------------------------|-----------------------------------------------------------------------------------------------------------------------------|
+| `make lint`                                           | Verilator `-Wall` and slang on every shipped build                                                                          |
+| `make elab`                                           | Yosys elaboration, checked for latches, loops and undriven or multiply driven nets                                          |
+| `make test`                                           | Unit benches, then the suite of `dv/tests.list`, with a pass and fail count                                                 |
+| `make test TEST=phase_sweep SEED=4`                   | One test with one seed (plusargs in `TEST_ARGS`)                                                                            |
+| `make test LOG2N=14`                                  | The suite at the full DDMTD ratio (CI uses 10)                                                                              |
+| `make unit`                                           | Unit benches of the arithmetic, the DDMTD with the merger, and the servo                                                    |
+| `make formal`                                         | SymbiYosys proofs of the crossing, event FIFO, exchange table, master queue, tx framer and time base                        |
+| `make coverage`                                       | `make test` once on coverage builds, then line and branch coverage from `verilator_coverage` and lcov, and the cover points |
+| `make mutants`                                        | The mutant table, or the rows named by `MUTANTS=M01,M02`                                                                    |
+| `make speed`                                          | Simulation speed of the two-node bench                                                                                      |
+| `make steady-2000`                                    | Steady state over 2,000 exchanges at N = 2^10 and S = 2^14 (outside CI)                                                     |
+| `make steady-full-2000`                               | Steady state over 2,000 exchanges at N = 2^14 and S = 2^14 (outside CI)                                                     |
+| `make steady-full`                                    | Steady state at the full ratio and S = 2^17 (outside CI)                                                                    |
+| `make loop-check LOOP_LOGS="build/dv_logs_n10/*.csv"` | Exchange logs of the closed-loop tests against the loop model                                                               |
+| `make options`                                        | The `build_options` test on every shipped build, each built in its own folder                                               |
+| `make model`                                          | Murphi model checks of the exchange protocol (outside CI)                                                                   |
+| `make synth`                                          | Synthesis and timing of the full design on ASAP7                                                                            |
+| `make pnr`                                            | Layout of each unit alone on ASAP7, or of the units named by `UNITS="wtt_merger"`                                           |
+| `make pnr-signoff`                                    | Timing of the routed units of `make pnr` again against the current SDC                                                      |
+| `make gl-xcheck`                                      | Synthesized netlist in Icarus from unknown state, outputs checked after reset                                               |
+| `make gl-test`                                        | Synthesized netlist in both nodes of the two-node bench, one top-level test                                                 |
 
 CI (`.ci/run`) runs `make lint`, `make elab` and `make formal`, then
 `make coverage` (the unit benches and the suite, once), a steady-state run
@@ -160,7 +161,7 @@ loaded the machine.
 | Phase lock after frequency lock, +20 / -20 ppm                                   | 300 exchanges                                          | 62.3 / 32.0 sync intervals, 57 / 30 records (earlier RTL)                                                                                                                               | 2^10                    | 2^14       | `make test TEST=lock_10km SEED=43`                                                |
 | Frequency lock at the full ratio, +20 / -20 ppm                                  | 2 ms                                                   | 0.691 / 0.501 ms                                                                                                                                                                        | 2^14                    | 2^14       | `make test TEST=lock_full_ratio LOG2N=14 SEED=45`                                 |
 | Frequency lock at the longest interval from +20 ppm, then phase lock at S = 2^15 | 2 ms, 300 exchanges                                    | 0.186 ms with no SYNC sent, then 58.3 sync intervals (56 records), held over 8 more (earlier RTL, coverage bench)                                                                       | 2^10                    | 2^24, 2^15 | `make test TEST=lock_long_interval SEED=74`                                       |
-| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst)     | mean within 50 ps, RMS at most 15 ps                   | 0.01 ps, 5.12 ps, 19.40 ps in 3,700 s of simulation                                                                                                                                     | 2^10                    | 2^14       | `make test TEST=steady_state SEED=44 TEST_ARGS=+SS_EXCHANGES=2000`                |
+| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst)     | mean within 50 ps, RMS at most 15 ps                   | 0.01 ps, 5.12 ps, 19.40 ps in 3,700 s of simulation                                                                                                                                     | 2^10                    | 2^14       | `make steady-2000`                                                                |
 | Steady-state offset at the full ratio (mean, RMS, worst)                         | mean within 50 ps, RMS at most 15 ps                   | -0.09 ps, 5.48 ps, 12.39 ps over 95 exchanges in 2,712 s of simulation (RTL of commit 9c1c7da)                                                                                          | 2^14                    | 2^17       | `make steady-full`                                                                |
 | Delay and offset against the reference model                                     | one LSB                                                | exact on every exchange (earlier RTL)                                                                                                                                                   | 2^10                    | 2^14       | `make unit-arith`, `make test TEST=exchange_e2e`                                  |
 | Marker arrival across rx resets on random bitslips                               | constant to the character                              | -1.56 to +0.39 ps from true arrival over 10 resets, the same range over 50 (earlier RTL)                                                                                                | 2^10                    | 2^14       | `make test TEST=latency_resets SEED=3` (50 resets, `TEST_ARGS=+RESETS=10` for 10) |
@@ -254,9 +255,9 @@ file has not done.
   laid out again, so the layout table is not a sign-off of the current RTL.
 - The exchange engine's own top (role decode, request arbitration and
   counters) is not laid out as a unit and is timed only in `make synth`.
-- Phase lock at S = 2^24 has not been run, because its 16 records need over
-  2.7 x 10^8 cycles (6 to 25 hours of simulation), so `lock_long_interval`
-  checks phase lock at S = 2^15.
+- Phase lock at S = 2^24 has not been run on the two-node bench, because
+  its 16 records need over 2.7 x 10^8 cycles (6 to 25 hours of simulation),
+  so `lock_long_interval` checks phase lock at S = 2^15.
 - The full-ratio steady state has measured 95 exchanges, not 2,000,
   because only about 95 fit into two hours at the measured bench speed.
 - The handshake restart after a reset of one side is argued, not checked,
