@@ -850,7 +850,7 @@
     longint      from_fs;
     longint      start;
     msg_log_t    l;
-    mk_setup(64'd1_000_000_000, 32'd20_000, longint'(MkWrapSyncs + 12) * MkInterval);
+    mk_setup(64'd1_000_000_000, 32'd20_000, longint'(MkWrapSyncs + 24) * MkInterval);
     tr_set(0, 30, 1'b0);
     tr_set(1, 30, 1'b0);
     mk_read_counts(1'b1, cs0);
@@ -914,7 +914,7 @@
     mark_inst_t  sync;
     mark_inst_t  m;
     msg_log_t    l;
-    mk_setup(64'd49_000_000_000, 32'd80_000, longint'(MkWrapSyncs + 16) * MkInterval);
+    mk_setup(64'd49_000_000_000, 32'd80_000, longint'(MkWrapSyncs + 32) * MkInterval);
     wait_phase_valid(0, 400_000);
     mk_read_counts(1'b1, cs0);
     from_fs = longint'($time);
