@@ -1488,15 +1488,18 @@ no longer move the word, and the servo leaves PHASE by HOLDOVER after
 MISSED_RUN misses, or by FREQ when the frequency error passes FREQ_UNLOCK.
 
 Phase lock within 300 exchanges is specified for the reset values of
-PHASE_KP and PHASE_KI with the shifts of section 13.9, for S from 14 to 17,
-with the reference oscillator. Other phase-loop gains and longer intervals
-are outside the specification. Larger gains ask more frequency per offset
-and, at S = 14 over 10 km, where a record reaches the servo three to four
+PHASE_KP and PHASE_KI with the shifts of section 13.9, for every S from 14
+to 24, with the reference oscillator. Other phase-loop gains are outside
+the specification. Larger gains ask more frequency per offset and, at
+S = 14 over 10 km, where a record reaches the servo three to four
 intervals after its SYNC, leave little stability margin. Smaller gains
-slow the lock. At S above 17 the frequency error left at the transfer
-drives the offset by that error times the interval, which reaches
-STEP_THRESH before the integrator has removed it unless the error is below
-about 0.1 ppm at S = 24.
+slow the lock.
+
+At long intervals the frequency error left at the transfer moves the
+offset by that error times the interval, so an error above about 0.1 ppm
+at S = 24 drives the offset past STEP_THRESH before the integrator has
+removed it. The servo then steps again after step_run large records and
+stays in PHASE, which lengthens the lock by a few records.
 
 14 PPS and Events
 =================
