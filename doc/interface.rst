@@ -1499,7 +1499,7 @@ At long intervals the frequency error left at the transfer moves the
 offset by that error times the interval, so an error above about 0.1 ppm
 at S = 24 drives the offset past STEP_THRESH before the integrator has
 removed it. The servo then steps again after step_run large records and
-stays in PHASE, which lengthens the lock by a few records.
+stays in PHASE, which lengthens the lock.
 
 14 PPS and Events
 =================
