@@ -153,7 +153,8 @@ def main():
     ap.add_argument("--seeds", type=int, default=4, help="noise draws per point")
     ap.add_argument("--natural", type=int, default=10,
                     help="draws per start and seed with the entry offset left to the plant")
-    ap.add_argument("--freq-noise-ppm", type=float, default=0.3)
+    # 0.36 ppm is what check_loop.py estimates from lock_full_ratio at N = 2^14
+    ap.add_argument("--freq-noise-ppm", type=float, default=0.36)
     ap.add_argument("--offset-noise-ps", type=float, default=6.0)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--bound", action="store_true",

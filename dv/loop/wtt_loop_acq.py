@@ -54,7 +54,7 @@ class AcqParams:
     phase_tol: int = 255  # DDMTD_CFG.phase_tol, 1/16384 of a period per beat
     ppm_per_code: float = 50.0 / (1 << 19)
     pull_limit_ppm: float = 50.0
-    freq_noise_ppm: float = 0.3   # per frequency update
+    freq_noise_ppm: float = 0.36  # per frequency update
     offset_noise_ps: float = 6.0  # per record
     fiber_cycles: float = 26133.0  # 10 km one way
     record_latency: float = 700.0  # round trip to record, beyond the fibers
