@@ -320,9 +320,12 @@ def check_phase(rows, params, rep, rng, targets):
         else:
             rep.ok(f"seq {seq0}: all {int(valid.sum())} offsets inside the model envelope")
 
-        # Steady state after the model has settled
-        settled = np.quantile(np.abs(meas), 0.999, axis=0) < 6.0 * noise + quant
-        settle = int(np.argmax(settled)) if settled.any() else steps
+        # Steady state once the model's spread stays within 1.5 times its final level
+        spread = np.quantile(np.abs(meas), 0.999, axis=0)
+        final = float(np.median(spread[(3 * steps) // 4:])) if steps >= 40 else 0.0
+        below = spread < max(1.5 * final, 6.0 * noise) + quant
+        stays = np.flip(np.cumprod(np.flip(below)))
+        settle = int(np.argmax(stays)) if stays.any() else steps
         tail = [n for n in range(settle, steps) if valid[n]]
         if settle == 0 or len(tail) < 20:
             rep.info(f"seq {seq0}: fewer than 20 records after the settling time ({settle})")
