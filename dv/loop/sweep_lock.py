@@ -182,7 +182,12 @@ def main():
             worst = int(res.records_to_lock[ok].max()) if ok.any() else -1
             bound = int(np.ceil(1.25 * worst)) + 4
             print(f"S {s}: worst {worst} records from FREQ_LOCK to PHASE_LOCK over "
-                  f"{ok.sum()} locked runs of {res.end.size}, bound {bound}")
+                  f"{ok.sum()} locked runs of {res.end.size}, bound {bound}, "
+                  f"{int((res.steps > 1).sum())} runs with a step in PHASE")
+            for r in np.nonzero(~ok)[0]:
+                print(f"FAIL  S {s}: start {res.start_ppm[r]:+.2f} ppm, entry "
+                      f"{res.entry_offset[r] / 65536.0:+.3f} ns, {res.steps[r]} steps: "
+                      f"{acq.END_NAMES[res.end[r]]}")
             if not ok.all() or bound > 300:
                 failed += 1
             continue

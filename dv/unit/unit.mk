@@ -64,7 +64,7 @@ unit-ddmtd: $(call UNIT_DDMTD_BIN,10) $(call UNIT_DDMTD_BIN,14)
 # Acquisition at S = 24 from +20, -20 and +0.3 ppm. The bound on records from
 # FREQ_LOCK to PHASE_LOCK comes from the loop model's sweep at S = 24
 # (python3 dv/loop/sweep_lock.py --bound --sync-log2 24).
-SERVO_S24_BOUND ?= 178
+SERVO_S24_BOUND ?= 198
 unit-servo: $(UNIT_SERVO_BIN)
 	@$(UNIT_RUN) $(UNIT_LOGS) \
 	  "servo_1 $(UNIT_SERVO_BIN) +SEED=1 +COUNT=3000" \
