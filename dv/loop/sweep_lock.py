@@ -101,7 +101,7 @@ def summarize(p, sets, res, index):
     natural = np.isnan(res.entry_offset)
     lines.append(f"S = {p.sync_log2}, N = 2^{p.log2n}, entry offset as the plant gives it")
     lines.append(f"  {'gain set':<34} {'runs':>5} {OUTCOME_HEAD} {'FL ms':>6} {'rec max':>7} "
-                 f"{'rec p99':>7} {'y at step, ppm':>15} {'entry ps':>8}")
+                 f"{'rec p99':>7} {'y at step, ppm':>15} {'entry ps':>8} {'steps>1':>7}")
     for j, (name, _) in enumerate(sets):
         m = natural & (index == j)
         ok = m & (res.end == acq.END_LOCKED)
@@ -113,15 +113,18 @@ def summarize(p, sets, res, index):
             f"{np.nanmax(res.freq_lock_ms[m]):>6.3f} {recs.max() if recs.size else -1:>7} "
             f"{np.quantile(recs, 0.99) if recs.size else -1:>7.1f} "
             f"{np.nanmin(y):>+7.2f} {np.nanmax(y):>+7.2f} "
-            f"{np.nanmax(entry) / lm.LSB_PER_PS if np.isfinite(entry).any() else -1:>8.1f}")
+            f"{np.nanmax(entry) / lm.LSB_PER_PS if np.isfinite(entry).any() else -1:>8.1f} "
+            f"{int((res.steps[m] > 1).sum()):>7}")
     lines.append(f"S = {p.sync_log2}, first fine record in PHASE forced, all gain sets and starts")
-    lines.append(f"  {'entry ns':>8} {'runs':>5} {OUTCOME_HEAD} {'rec max':>7} {'|y| PHASE':>9}")
+    lines.append(f"  {'entry ns':>8} {'runs':>5} {OUTCOME_HEAD} {'rec max':>7} {'|y| PHASE':>9} "
+                 f"{'steps>1':>7}")
     for value in np.unique(res.entry_offset[~natural]):
         m = res.entry_offset == value
         ok = m & (res.end == acq.END_LOCKED)
         recs = res.records_to_lock[ok]
         lines.append(f"  {value / 65536.0:>+8.3f} {m.sum():>5} {outcome_counts(res.end[m])} "
-                     f"{recs.max() if recs.size else -1:>7} {np.max(res.worst_y_phase[m]):>9.2f}")
+                     f"{recs.max() if recs.size else -1:>7} {np.max(res.worst_y_phase[m]):>9.2f} "
+                     f"{int((res.steps[m] > 1).sum()):>7}")
     forced = ~natural
     tolerated = 0.0
     for value in np.unique(np.abs(res.entry_offset[forced])):
@@ -147,7 +150,7 @@ def summarize(p, sets, res, index):
 
 def main():
     ap = argparse.ArgumentParser(description="Acquisition sweep of the servo loop model")
-    ap.add_argument("--sync-log2", type=int, nargs="+", default=[14, 15, 16, 17])
+    ap.add_argument("--sync-log2", type=int, nargs="+", default=list(range(14, 25)))
     ap.add_argument("--log2n", type=int, default=14)
     ap.add_argument("--starts", type=int, default=17, help="start errors from -20 to +20 ppm")
     ap.add_argument("--seeds", type=int, default=4, help="noise draws per point")
@@ -171,8 +174,9 @@ def main():
         p = acq.AcqParams(log2n=args.log2n, sync_log2=s, freq_noise_ppm=args.freq_noise_ppm,
                           offset_noise_ps=args.offset_noise_ps)
         p.seed = args.seed
-        # The bound counts records to PHASE_LOCK across steps in PHASE too
-        p.restep_ends = not args.bound
+        # A step in PHASE is allowed at long intervals (section 13.10), so the
+        # run goes on and the step is counted
+        p.restep_ends = False
         sets = gain_sets(s)
         started = time.time()
         res, index = run_sweep(p, sets, start_errors(args.starts), args.seeds, args.natural)
