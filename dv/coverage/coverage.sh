@@ -154,16 +154,30 @@ fi
 lcov_run --extract "$outdir/code.info" 'rtl/*' --output-file "$outdir/rtl_all.info"
 lcov_run --remove "$outdir/rtl_all.info" 'rtl/sva/*' --output-file "$outdir/rtl_all.info"
 excluded=$(grep -v '^\s*#' "$exclusions" | awk -F '\t+' 'NF {print $1}' | sort -u)
+lines_found() {
+  awk -F : '/^LF:/ {n += $2} END {print n + 0}' "$1"
+}
 parts=()
 for file in $excluded; do
+  part="$outdir/part_${file//\//_}.info"
+  lcov_run --extract "$outdir/rtl_all.info" "$file" --output-file "$part"
+  found=$(lines_found "$part")
   omit=()
   while IFS=$'\t' read -r row_file pattern reason; do
     [ "$row_file" = "$file" ] || continue
     [ -n "$reason" ] || { echo "COVERAGE FAIL: exclusion without a reason: $file $pattern"; exit 1; }
+
+    # lcov accepts a pattern that matches only lines without data, so each
+    # pattern must remove at least one line on its own
+    lcov_run --extract "$part" "$file" --omit-lines "$pattern" --output-file "$outdir/one.info"
+    if [ "$(lines_found "$outdir/one.info")" -ge "$found" ]; then
+      echo "COVERAGE FAIL: exclusion matches no line with coverage data: $file $pattern"
+      bad=1
+    fi
     omit+=(--omit-lines "$pattern")
   done < <(grep -v '^\s*#' "$exclusions" | tr -s '\t')
-  lcov_run --extract "$outdir/rtl_all.info" "$file" "${omit[@]}" --output-file "$outdir/part_${file//\//_}.info"
-  parts+=(--add-tracefile "$outdir/part_${file//\//_}.info")
+  lcov_run --extract "$part" "$file" "${omit[@]}" --output-file "$part"
+  parts+=(--add-tracefile "$part")
 done
 # shellcheck disable=SC2086
 lcov_run --remove "$outdir/rtl_all.info" $excluded --output-file "$outdir/rtl_rest.info"
