@@ -10,8 +10,10 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 command -v openroad >/dev/null || { echo "missing tool: openroad" >&2; exit 1; }
 export TMPDIR=/tmp
 
-# Units laid out alone, smallest first
-units=${UNITS:-wtt_pps_event wtt_merger wtt_timebase wtt_framer wtt_ddmtd wtt_servo wtt_regs wtt_xchg_master wtt_xchg_arith wtt_xchg_slave}
+# Units laid out alone, smallest first. The exchange engine is laid out
+# whole, so the paths between its master, table, arithmetic and counters
+# are placed and routed too.
+units=${UNITS:-wtt_pps_event wtt_merger wtt_timebase wtt_framer wtt_ddmtd wtt_servo wtt_regs wtt_exchange}
 cores=${PNR_CORES:-$(nproc)}
 
 flow() {
