@@ -299,8 +299,9 @@ task automatic test_marker_behind_frame();
   int unsigned pairs;
   watchdog_cycles = 3_000_000;
   bring_up(0, 64'd5_000_000_000, 64'd5_000_000_000);
-  tr_set(0, 1000, 1'b1, 1);
-  tr_set(1, 1000, 1'b1, 1);
+  // two IDLE words between frames, the least that lets a message header out
+  tr_set(0, 1000, 1'b1, 2);
+  tr_set(1, 1000, 1'b1, 2);
   wait_phase_valid(0, 400_000);
   wait_truth(10, 600_000);
   check_traffic(0, 20);
@@ -421,7 +422,8 @@ task automatic test_master_step_frame();
   int unsigned c1[NumCounts];
   watchdog_cycles = 3_000_000;
   bring_up(0, 2_000_000_000, 2_000_000_000);
-  tr_set(0, 1000, 1'b1, 1);
+  // two IDLE words between frames, the least that lets a message header out
+  tr_set(0, 1000, 1'b1, 2);
   wait_phase_valid(0, 400_000);
   wait_truth(2, 400_000);
   read_counts(1'b1, 0, c0);

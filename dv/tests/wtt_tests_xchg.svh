@@ -1285,7 +1285,8 @@
       u_m.u_apb.wr(RegStepSubLo, amount[31:0]);
       u_m.u_apb.wr(RegStepSubHi, {17'h0, amount[46:32]});
       read_counts(1'b1, 0, c0);
-      tr_set(0, 1000, 1'b1, 1);
+      // two IDLE words between frames, the least that lets a message header out
+      tr_set(0, 1000, 1'b1, 2);
       xg_next_sync(seq, idx);
       sync_t = xg_qtime(0, idx);
       if (!u_m.u_true.stamp_at_edge(sync_t, st)) fail("SYNC edge not in history");
