@@ -1616,8 +1616,8 @@ MISSED_RUN misses, or by FREQ when the frequency error passes FREQ_UNLOCK.
 
 Phase lock within 300 exchanges is specified for the reset values of
 PHASE_KP and PHASE_KI with the shifts of section 13.9, for every S from 14
-to 24, with the reference oscillator. Other phase-loop gains are outside
-the specification. Larger gains ask more frequency per offset and, at
+to 23, with the reference oscillator. Other phase-loop gains are outside
+the specification, and so is phase lock at S = 24 (see below). Larger gains ask more frequency per offset and, at
 S = 14 over 10 km, where a record reaches the servo three to four
 intervals after its SYNC, leave little stability margin. Smaller gains
 slow the lock.
@@ -1626,7 +1626,11 @@ At long intervals the frequency error left at the transfer moves the
 offset by that error times the interval, so an error above about 0.1 ppm
 at S = 24 drives the offset past STEP_THRESH before the integrator has
 removed it. The servo then steps again after step_run large records and
-stays in PHASE, which lengthens the lock.
+stays in PHASE, which lengthens the lock. At S = 24 the loop model of the
+verification environment found a start (+12.5 ppm) in which the servo
+stepped again and again without reaching PHASE_LOCK within 330 records,
+so software that needs the lock time must use S of 23 or less. SYNC_CFG
+still accepts 24.
 
 14 PPS and Events
 =================
