@@ -1752,7 +1752,7 @@
   // SYNC n is lost to a code error. Byte 1 of SYNC n+1 is rewritten to n with
   // no code error, as two bit errors in one character that keep the code and
   // disparity valid would, and its check character stays that of n+1.
-  task automatic xg_double_error(output logic [15:0] n);
+  task automatic xg_double_error(output logic [15:0] n, input longint interval);
     /*verilator no_inline_task*/
     logic [7:0] n8;
     longint     errored;
@@ -1767,7 +1767,7 @@
     start = u_m.cycles;
     while (g_link[0].u_ms.edits_done.size() == edits0) begin
       @(posedge clk_m);
-      if (u_m.cycles - start > 200_000) begin
+      if (u_m.cycles - start > 3 * interval) begin
         fail("SYNC n+1 was never sent");
         return;
       end
@@ -1789,7 +1789,7 @@
     longint      start;
     read_counts(1'b1, 0, c0);
     u_s.u_apb.read_count(0, 12, refused0);
-    xg_double_error(n);
+    xg_double_error(n, interval);
     start = u_m.cycles;
     while (!seq_published(n + 16'd2) && u_m.cycles - start < 2 * interval + 80_000) begin
       @(posedge clk_m);
