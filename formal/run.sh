@@ -33,7 +33,10 @@ for line in "${proofs[@]}"; do
   dir="$out/${name}_${task}"
   log="$out/${name}_${task}.log"
   start=$(date +%s)
-  timeout 300 sby -f -d "$dir" "$file" "$task" >"$log" 2>&1
+  # Each solver process may use 300 s of processor time, so that a loaded
+  # machine does not turn a proof into a time-out. The wall-clock limit only
+  # catches a hang.
+  timeout 1800 bash -c 'ulimit -t 300; exec sby -f -d "$1" "$2" "$3"' _ "$dir" "$file" "$task" >"$log" 2>&1
   code=$?
   seconds=$(($(date +%s) - start))
 
