@@ -130,6 +130,7 @@ flow for ASAP7. The following table lists the make targets.
 | `make steady-full-2000`                               | Steady state over 2,000 exchanges at N = 2^14 and S = 2^14 (outside CI)                                                     |
 | `make steady-full`                                    | Steady state at the full ratio and S = 2^17 (outside CI)                                                                    |
 | `make loop-check LOOP_LOGS="build/dv_logs_n10/*.csv"` | Exchange logs of the closed-loop tests against the loop model                                                               |
+| `make loop-sweep`                                     | Loop-model sweep of start error, PHASE entry offset and S (outside CI)                                                      |
 | `make options`                                        | The `build_options` test on every shipped build, each built in its own folder                                               |
 | `make model`                                          | Murphi model checks of the exchange protocol (outside CI)                                                                   |
 | `make synth`                                          | Synthesis and timing of the full design on ASAP7                                                                            |
@@ -139,106 +140,167 @@ flow for ASAP7. The following table lists the make targets.
 | `make gl-test`                                        | Synthesized netlist in both nodes of the two-node bench, one top-level test                                                 |
 
 CI (`.ci/run`) runs `make lint`, `make elab` and `make formal`, then
-`make coverage` (the unit benches and the suite, once), a steady-state run
-shortened to at least 200 exchanges, `lock_full_ratio` at the full ratio and
-`make mutants`. The 2,000-exchange steady-state runs, the protocol models,
+`make coverage` (the unit benches and the suite once, with `steady_state`
+shortened to 200 exchanges), `lock_full_ratio` at the full ratio,
+`make mutants` and `make loop-check` on the logs of `lock_10km`,
+`steady_state` and `lock_full_ratio`. It sizes its jobs from the cores and
+memory it finds. The 2,000-exchange steady-state runs, the protocol models,
 synthesis, layout and the gate-level benches run outside CI.
 
 ## Measured results
 
-The following table lists the measured figures. They were measured on the
-RTL of commit 79b5de0, which later commits have not changed, except where a
-row says earlier RTL or names another commit.
-Simulation figures come from two nodes across a modeled 10 km link with 5 ps
-RMS jitter on every clock edge, every flop starting from a random value, at
-the DDMTD ratio N and the sync interval S (in cycles) given. Lock and
-steady-state figures come from single seeds, measured while other builds
-loaded the machine.
+The following table lists the measured figures. Simulation figures come
+from two nodes across a modeled 10 km link with 5 ps RMS jitter on every
+clock edge, every flop starting from a random value, at the DDMTD ratio N
+and the sync interval S (in cycles) given. Lock and steady-state figures
+come from single seeds, measured while layout runs loaded the machine.
+Unless a row says otherwise, the figures were measured on the RTL of commit
+05b35a8 (the CI check run of that commit, or a run named in the row).
 
-| Quantity                                                                         | Target                                                 | Measured                                                                                                                                                                                | N                       | S          | make target                                                                       |
-|----------------------------------------------------------------------------------|--------------------------------------------------------|-----------------------------------------------------------------------------------------------------------------------------------------------------------------------------------------|-------------------------|------------|-----------------------------------------------------------------------------------|
-| Frequency lock from link-up, +20 / -20 ppm                                       | 2 ms                                                   | 0.171 / 0.212 ms (earlier RTL)                                                                                                                                                          | 2^10                    | 2^14       | `make test TEST=lock_10km SEED=43`                                                |
-| Phase lock after frequency lock, +20 / -20 ppm                                   | 300 exchanges                                          | 62.3 / 32.0 sync intervals, 57 / 30 records (earlier RTL)                                                                                                                               | 2^10                    | 2^14       | `make test TEST=lock_10km SEED=43`                                                |
-| Frequency lock at the full ratio, +20 / -20 ppm                                  | 2 ms                                                   | 0.691 / 0.501 ms                                                                                                                                                                        | 2^14                    | 2^14       | `make test TEST=lock_full_ratio LOG2N=14 SEED=45`                                 |
-| Frequency lock at the longest interval from +20 ppm, then phase lock at S = 2^15 | 2 ms, 300 exchanges                                    | 0.186 ms with no SYNC sent, then 58.3 sync intervals (56 records), held over 8 more (earlier RTL, coverage bench)                                                                       | 2^10                    | 2^24, 2^15 | `make test TEST=lock_long_interval SEED=74`                                       |
-| Steady-state offset over 2,000 exchanges after phase lock (mean, RMS, worst)     | mean within 50 ps, RMS at most 15 ps                   | 0.01 ps, 5.12 ps, 19.40 ps in 3,700 s of simulation                                                                                                                                     | 2^10                    | 2^14       | `make steady-2000`                                                                |
-| Steady-state offset at the full ratio (mean, RMS, worst)                         | mean within 50 ps, RMS at most 15 ps                   | -0.09 ps, 5.48 ps, 12.39 ps over 95 exchanges in 2,712 s of simulation (RTL of commit 9c1c7da)                                                                                          | 2^14                    | 2^17       | `make steady-full`                                                                |
-| Delay and offset against the reference model                                     | one LSB                                                | exact on every exchange (earlier RTL)                                                                                                                                                   | 2^10                    | 2^14       | `make unit-arith`, `make test TEST=exchange_e2e`                                  |
-| Marker arrival across rx resets on random bitslips                               | constant to the character                              | -1.56 to +0.39 ps from true arrival over 10 resets, the same range over 50 (earlier RTL)                                                                                                | 2^10                    | 2^14       | `make test TEST=latency_resets SEED=3` (50 resets, `TEST_ARGS=+RESETS=10` for 10) |
-| Arrival error over a phase sweep across the wrap (t2, t4, offset)                |                                                        | 10.26, 9.58, 8.72 ps worst (earlier RTL)                                                                                                                                                | 2^10                    | 2^14       | `make test TEST=phase_sweep SEED=4`                                               |
-| Phase lock after the DAC word leaves the lower / upper rail                      |                                                        | 135.0 / 133.0 sync intervals (the test allows 330)                                                                                                                                      | 2^10                    | 2^14       | `make test TEST=dac_saturation SEED=42`, `dac_saturation_high SEED=75`            |
-| Exchanges stamped before a slave seconds rollover and published after it         | exact, none lost                                       | 3 exchanges, exact, offset within 0.03 ps of true time, none lost                                                                                                                       | 2^10                    | 2^14       | `make test TEST=rollover_entry_open SEED=76`                                      |
-| Mixed record from a double marker error does not steer, in PHASE                 | no step, no DAC load                                   | passes in the CI check run                                                                                                                                                              | 2^10                    | 2^14, 2^17 | `make test TEST=xchg_marker_seq_double_error SEED=54`, `..._s17`                  |
-| APB outcome by start edge around `rst_n` and `presetn`                           | Interface Specification, section 4.3                   | every edge as specified                                                                                                                                                                 | 2^10                    | 2^14       | `make test TEST=apb_window_rst SEED=71`, `apb_window_presetn SEED=72`             |
-| `build_options` on the shipped builds                                            | every build                                            | 6 of 6 pass, 97 to 127 s build and 25 to 39 s test each                                                                                                                                 | 2^14 (short_ratio 2^10) | 2^14       | `make options`                                                                    |
-| Suite of `dv/tests.list` on the coverage build                                   | every test passes                                      | 56 passed, 3 failed, each listed as a known issue at the time (`xchg_same_cycle_stamp_followup`, and `dac_saturation_high` and `regs_read_clear`, both changed since and passing alone) | 2^10                    | 2^14       | `make coverage`                                                                   |
-| Line / branch coverage of the RTL                                                | 90 % / 90 %                                            | 97.7 % / 96.2 %, cover points 11 of 12 (`c_dac_rail_high` missed)                                                                                                                       | 2^10                    | 2^14       | `make coverage`                                                                   |
-| Formal proofs                                                                    |                                                        | 13 of 13 tasks pass, 6 of 6 unbounded, the crossing's two round bounds to depth 50, every cover reached                                                                                 |                         |            | `make formal`                                                                     |
-| Mutants, all 30 rows                                                             | each killed, proved equivalent or waived (two at most) | 23 killed, 3 proved equivalent (M05, M27, M29), 2 undecided and waived (M01, M02), 2 lines gone (M15, M22)                                                                              | 2^10                    | 2^14       | `make mutants`                                                                    |
-| Top-level mutant rows on the schema bench (13 rows)                              |                                                        | 13 killed, 10 in 0 to 20 s each in the CI check run, and M18, M21 and M26 after the `regs_read_clear` change (75 s for five rows with the schema build)                                 | 2^10                    | 2^14       | `make mutants MUTANTS=M03,M04,M18,M21,M26`                                        |
-| Unit-bench mutant rows (10 rows)                                                 |                                                        | 10 killed, 7 to 143 s each including the unit bench build (earlier RTL)                                                                                                                 |                         |            | `make mutants MUTANTS=M08,M12,M13,M14,M19,M20,M23,M24,M28,M30`                    |
-| Mutant proofs (M05, M29, M27, M01, M02)                                          |                                                        | equivalent in 7, 4 and 12 s, undecided in 471 and 418 s                                                                                                                                 |                         |            | `make mutants MUTANTS=M05,M29,M27,M01,M02`                                        |
-| Per-landing CI on a clean clone, eight cores                                     | 30 min                                                 | 76 min beside a layout run, failed on four mutant rows fixed since                                                                                                                      |                         |            | `bash .ci/run`                                                                    |
-| Bench speed, two nodes                                                           |                                                        | 4,323 local-clock cycles/s at a load average of 12 to 14, 9,428 at about 7 (earlier RTL)                                                                                                | 2^10                    |            | `make speed`                                                                      |
-| Clean bench build, three compile jobs, no compiler cache                         |                                                        | 2 min 12 s (verilation 12 s), peak 377 MB, at a load average of about 13 (earlier RTL)                                                                                                  | 2^10                    |            | `make dv-build DV_JOBS=3 OBJCACHE=`                                               |
-| Worst setup slack before placement, slow corner (clk, rx_clk, dmtd_clk, pclk)    | 0 ps or more                                           | +306.2, +1149.3, +1098.7, +3558.2 ps, synthesis in 369 s                                                                                                                                |                         |            | `make synth`                                                                      |
-| Cells after synthesis, default build                                             |                                                        | 141,084                                                                                                                                                                                 |                         |            | `make synth`                                                                      |
-| Layout per unit                                                                  | all routed, no violation, slack 0 ps or more           | see the table below                                                                                                                                                                     |                         |            | `make pnr`                                                                        |
-| Synthesized netlist from unknown state, outputs known after reset                | every output                                           | 43 passed, 0 failed, in 1,425 s of Icarus at 2.0 GB                                                                                                                                     | 2^14                    |            | `make gl-xcheck`                                                                  |
-| Synthesized netlist in both nodes, `build_options` seed 36                       | passes                                                 | passes, 15 records, all exact, worst offset error 12.47 ps against true time, 380,929 cycles per node in 312 to 401 s                                                                   | 2^14                    | 2^14       | `make gl-test`                                                                    |
-| Gate-level bench build, three compile jobs                                       |                                                        | 732 s, 103 MB of C++, peak 4.6 GB, at a load average of 12 to 13                                                                                                                        | 2^14                    |            | `make gl-build GL_JOBS=3`                                                         |
-| Protocol models, message / table states and run time                             | five minutes each                                      | 10,197,664 states in 198 s / 519,664 in 120 s                                                                                                                                           |                         |            | `make model`                                                                      |
+| Quantity | Target | Measured | N | S | make target |
+|----------|--------|----------|---|---|-------------|
+| Frequency lock from link-up, +20 / -20 ppm | 2 ms | 0.171 / 0.184 ms | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
+| Phase lock after frequency lock, +20 / -20 ppm | 300 exchanges | 25.3 / 21.0 sync intervals (17 / 18 records), no return to FREQ | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` |
+| Frequency and phase lock at the full ratio, +20 / -20 / -0.1 ppm | 2 ms, 300 exchanges | 0.692 / 0.501 / 0.579 ms, then 32 / 45 / 47 records (34.3 / 47.6 / 49.1 sync intervals), one step each, no return to FREQ | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=45` |
+| Frequency lock at S = 2^24 from +20 ppm, then phase lock at S = 2^15 | 2 ms, 300 exchanges | 0.186 ms with no SYNC sent, then 22.3 sync intervals (19 records, one step), held over 8 more | 2^10 | 2^24, 2^15 | `make test TEST=lock_long_interval SEED=74` |
+| Phase lock at the spacing of S = 2^24 on the servo unit bench, +20 / -20 / +0.3 ppm | 300 exchanges | 105 / 100 / 44 records (2 / 1 / 1 steps), loop-model bound 198 | 2^14 | 2^24 | `make unit-servo` (RTL of commit c760692, same servo RTL) |
+| Steady-state offset in CI, 200 exchanges (mean, RMS about the mean, worst) | within 50 ps, at most 15 ps | -0.08 ps, 5.06 ps, 14.34 ps | 2^10 | 2^14 | `make test TEST=steady_state SEED=44 TEST_ARGS=+SS_EXCHANGES=200` |
+| Steady-state offset over 2,000 exchanges | within 50 ps, at most 15 ps | not reached: 0.22 ps, 5.75 ps, 17.60 ps over the first 603 exchanges of the run (commit cb38d15), taken from its exchange log because the run was stopped before its 2,000th exchange | 2^10 | 2^14 | `make steady-2000` |
+| Steady-state offset over 2,000 exchanges at the full ratio | within 50 ps, at most 15 ps | not reached: -0.39 ps, 5.98 to 6.10 ps, 17.01 to 20.05 ps over the first 509 exchanges on commit cb38d15 and 967 exchanges on commit c760692 (same servo RTL, earlier link RTL), taken from their exchange logs because both runs were stopped before their 2,000th exchange | 2^14 | 2^14 | `make steady-full-2000` |
+| Delay and offset against the reference model | one LSB | within one LSB on every exchange of the unit bench, of `exchange_e2e` and of `marker_seq_wrap` | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e SEED=1` |
+| Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.03 ps from true arrival over 10 resets (5 per direction, 4 and 5 bitslips) | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3 TEST_ARGS=+RESETS=10` |
+| Records over the 8-bit marker wrap | every record exact, none lost | 263 records, all exact, none lost (commit 0153b08) | 2^10 | 2^14 | `make test TEST=marker_seq_wrap SEED=81` |
+| Single-character damage of SYNC and DELAY_REQ | refused, no mixed record | 48 cases refused, no damaged exchange published (commit 0153b08) | 2^10 | 2^14 | `make test TEST=marker_single_char SEED=84` |
+| FOLLOW_UP header damaged into SYNC | refused, no mixed record | 48 headers changed, one with a valid check, refused by its info word (commit 0153b08) | 2^10 | 2^14 | `make test TEST=marker_header_as_sync SEED=83` |
+| Suite of `dv/tests.list` on the coverage build | every test passes | 59 passed, 8 failed: `xchg_same_cycle_stamp_followup` and seven exchange tests that fail since the 8-bit marker numbers, all in `dv/known_issues.list` | 2^10 | 2^14 | `make coverage` |
+| Line / branch coverage of `rtl/` without `rtl/sva/`, from lcov | 90 % / 90 % | 98.0 % (3,171 of 3,237) / 97.6 % (5,187 of 5,317), test-plan cover points 12 of 12 | 2^10 | 2^14 | `make coverage` |
+| Formal proofs | | 13 of 13 tasks pass in the two-core run of commit cb38d15 (287 s); in the eight-core run of commit 05b35a8 the crossing's cover task hit its 300 s wall-clock limit at a load average of about 25, and with the limit taken as processor time all 13 tasks pass (commit 0a981c6, crossing bounds 1,554 s of wall time at that load) | | | `make formal` |
+| Mutants, 32 rows | each killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 waived (M01, M02), 2 lines gone (M15, M22), in 923 s | 2^10 | 2^14 | `make mutants` |
+| Per-landing CI on two cores (`taskset -c 0,1`) | 90 min | not within 90 min: stopped after 52 min with lint, elaboration, formal (287 s, pass), the coverage bench build (517 s) and 26 of 32 mutant rows done and none of the 68 suite entries finished | | | `bash .ci/run` |
+| Per-landing CI on eight cores | 30 min | not met: 59.8 min for the run of commit 05b35a8 beside a layout and two steady-state runs (lint 10 s, elaboration 12 s, coverage bench 173 s, mutants 925 s, the full-ratio bench 1,444 s and its test 1,919 s, the unit benches and suite 3,372 s). That run failed on the seven exchange tests now listed and on a wall-clock limit of the crossing's cover proof, which is a processor-time limit since | | | `bash .ci/run` |
+| Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (rx_clk +1173.5, dmtd_clk +1098.7, pclk +3558.2 ps), 140,539 cells, on the RTL of commit cb38d15, which later commits leave unchanged | | | `make synth` |
+| Layout per unit | all routed, no violation, slack 0 ps or more | see the table below | | | `make pnr` |
+| Synthesized netlist from unknown state, outputs known after reset | every output | 43 passed, 0 failed, 1,544 s of Icarus, netlist of commit cb38d15 | 2^14 | | `make gl-xcheck` |
+| Synthesized netlist in both nodes, `build_options` seed 36 | passes | not finished this round (its bench built in 1,243 s at 4.7 GB peak, the test was still running when these figures were collected); it passed on the netlist of commit 79b5de0 with 15 exact records | 2^14 | 2^14 | `make gl-test` |
+| Protocol models, message / table states and run time | five minutes each | 10,197,664 states in 799 s / 519,664 in 284 s, at a load average of 27 to 37 (commit ce05f0e) | | | `make model` |
 
 ## Layout
 
 The default build synthesizes to about 141,000 cells, above the 40,000 cells
 up to which the flow is run on a whole block here, so `make pnr` lays out the
 units one at a time from one configuration (`syn/config.mk`) and one SDC
-(`syn/constraints.sdc`). A unit's ports get separate minimum and maximum
-delays, taken from virtual clocks that carry a 200 ps source latency for the
-clock tree of the neighbouring units. The following table lists the units
-that were routed. The merger, the framer and the exchange table were laid
-out with the current SDC, the first two on the current RTL and the table
-before its held DELAY_REQ fix. The other units were laid out while the
-virtual clocks carried their latency as network latency, which clock-tree
-synthesis drops, and their figures come from `make pnr-signoff` with the
-current SDC. Of these, the DDMTD detector was laid out before the handshake
-restart and before its resets were sampled as data. The register file is
-missing, because its layout did not finish.
+(`syn/constraints.sdc`). The exchange engine (`wtt_exchange`) is laid out
+whole, with its master sequencers, slave table, arithmetic and counters in
+one run, in place of the separate master, table and arithmetic runs of
+earlier rounds. A unit's ports get separate minimum and maximum delays, taken
+from virtual clocks that carry a 200 ps source latency for the clock tree of
+the neighbouring units. The following table lists the routed units with the
+commit of the RTL each was laid out on. Every unit's RTL at that commit
+equals its RTL at the head of this repository.
+The time base and the PPS unit come from `make pnr-signoff` on layouts of
+earlier rounds. Their RTL has not changed since, and the package fields
+that this round changed are not used by them.
 
-| Unit              | Cells  | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
-|-------------------|--------|---------------|-------------------|---------------|--------------|---------------|--------------|
-| `wtt_pps_event`   | 1,654  | 0             | 0                 | +984.2        | +58.1        | +1161.2       | +10.1        |
-| `wtt_merger`      | 5,594  | 0             | 0                 | +450.8        | +62.8        | +406.3        | +14.2        |
-| `wtt_timebase`    | 6,159  | 0             | 0                 | +634.2        | +70.9        | +1010.1       | +14.6        |
-| `wtt_framer`      | 6,889  | 0             | 0                 | +894.1        | +57.8        | +1133.5       | +12.7        |
-| `wtt_xchg_arith`  | 15,819 | 0             | 0                 | +141.8        | +84.0        | +1039.7       | +38.3        |
-| `wtt_xchg_master` | 6,128  | 0             | 0                 | +561.5        | +83.4        | +986.0        | +15.5        |
-| `wtt_ddmtd`       | 14,979 | 0             | 0                 | +788.8        | +55.8        | +1153.6       | +17.4        |
-| `wtt_servo`       | 16,431 | 0             | 0                 | +156.4        | +81.0        | +968.4        | +36.4        |
-| `wtt_xchg_slave`  | 11,713 | 0             | 0                 | +19.0         | +82.7        | +605.7        | +37.1        |
+| Unit | RTL commit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
+|------|------------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
+| `wtt_pps_event` | earlier round | 1,654 | 0 | 0 | +984.2 | +58.1 | +1161.2 | +10.1 |
+| `wtt_timebase` | earlier round | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
+| `wtt_ddmtd` | 47049b6 | 15,131 | 0 | 0 | +776.2 | +61.9 | +1143.4 | +27.1 |
+| `wtt_merger` | 47049b6 | 5,476 | 0 | 0 | +451.9 | +66.9 | +405.1 | +13.7 |
+
+The following units have no routed layout on the release RTL:
+
+- `wtt_exchange`, laid out whole for the first time on commit 55578c3 (the same engine RTL), passed clock-tree synthesis and global routing with +3.0 ps of setup slack at WC and 38,927 cells after synthesis, and was 60 % through its first detailed-routing pass with 5,028 violations when these figures were collected.
+- `wtt_framer`, started on commit cb38d15, was in global routing when these figures were collected. Its layout on the RTL before the marker change met every check.
+- `wtt_servo` has not been laid out since the STEP change. Its layout on the earlier RTL met every check (+156.4 ps setup at WC).
+- `wtt_regs` has never finished (see the known issues).
 
 ## Release
 
-This is not yet release 1.0, because the known issues below still hold a
-data corruption case. Two bit errors in one marker character can give a
-published exchange record that mixes two exchanges (Interface
-Specification, section 11.5). The servo is protected from it, but the
-record that software reads is wrong.
+This is not yet release 1.0. The marker protection and the servo fix for
+the full ratio are in, but the release still lacks the following.
 
-A release also needs `make pnr` to pass on every unit, which the register
-file has not done.
+- An analysis of the seven exchange tests that fail since markers carry
+  8-bit numbers (see the known issues). Until then a data corruption case
+  behind them is not ruled out.
+
+- `make pnr` on every unit of the release RTL. The register file has never
+  finished its detailed routing, and the whole exchange engine, the framer
+  and the servo have no finished layout on this RTL (section Layout).
+- The two-core run of the per-landing CI within 90 minutes, and a timed
+  eight-core run on an otherwise idle machine.
+- The 2,000-exchange steady-state figures on the release RTL, at both
+  ratios.
+- The gate-level test on the release netlist.
 
 ## Known issues
 
-- The per-landing CI has not been shown within its 30-minute aim, because
-  its only full run took 76 minutes on eight cores beside a layout run. That
-  run spent 3,700 s in the 2,000-exchange steady state, which CI now
-  shortens, and `.ci/run` has not been timed again since.
-- M01 and M02 are waived (`dv/mutants/waivers.tsv`), because their
-  equivalence proofs on `wtt_framer` end undecided. An earlier proof of M01
-  found a counterexample at depth 46 that was not examined and that later
-  runs did not reproduce.
+- The per-landing CI does not finish within 90 minutes on two cores. The
+  timed run (`taskset -c 0,1 bash .ci/run` on a clean clone of commit
+  cb38d15) was stopped after 52 minutes with none of the 68 suite entries
+  finished. In the eight-core run the suite alone took 9,424 s of processor
+  time on the coverage bench, led by the three tests that cross the 8-bit
+  marker wrap (over 4 x 10^6 cycles each at S = 2^14, 636 to 893 s each),
+  the 200-exchange steady state (856 s) and the saturation and holdover
+  tests (591 to 656 s each), and the unit-bench mutant rows rebuild a unit
+  bench each. The cause is the work itself, so the two-core figure needs
+  fewer simulated cycles per test or a faster bench.
+- Seven exchange tests that passed before markers carried 8-bit numbers now
+  fail and are listed in `dv/known_issues.list`: `unknown_seq`,
+  `xchg_event_crossing_busy`, `xchg_late_delay_resp`,
+  `xchg_ready_slot_busy_arith`, `xchg_slave_step_during_arith`,
+  `xchg_slot_claim_during_arith` and `xchg_timeout_while_ready`. Several of
+  them inject numbers that differ from live ones only above bit 7 (for
+  example SYNC 257), which the 8-bit match reads as the live number, and
+  `xchg_slave_step_during_arith` may meet the new STEP rule, but none has
+  been analysed, so a design fault behind any of them is not ruled out.
+- `make pnr` has not passed the register file. Its fourth attempt passed
+  clock-tree synthesis and global routing and was stopped 80 % through its
+  first detailed-routing pass, with 5,773 violations after 2 h 11 min at
+  14.1 GB, to free memory for the CI check run. Its third attempt was stopped
+  in the same pass at 13.4 GB with 11,203 violations.
+- The 2,000-exchange steady-state measurements did not finish on the release
+  RTL in the time available (`make steady-2000`, `make steady-full-2000`).
+  Their partial figures are in the results table.
+- A message header needs an IDLE word directly followed by another fill
+  word (Interface Specification, section 8.1), so a user stream whose
+  frames are separated by single IDLE words holds every message, and the
+  SYNCs behind it, for as long as it lasts. `marker_behind_frame`,
+  `master_step_frame` and `xchg_master_step_followup_late` ran with single
+  IDLE gaps before the marker check and now run with two.
+- A user word that starts with K28.5 D21.4 but is not IDLE, sent right
+  after the IDLE word that takes a message header, is replaced by the info
+  word, because the header's slot is decided before the next word's second
+  half is seen (Interface Specification, section 8.1).
+- A user ordered set with variable data characters damaged into a marker
+  passes the check with probability 2^-8, and errors in two or more
+  characters of one word can pass it, stated as residual rates in the
+  Interface Specification, section 11.5.
+- A DELAY_RESP is matched on the low eight bits of its number only, and
+  nothing in hardware enforces the operating condition that XCHG_TIMEOUT
+  stays below 2^(S+6) cycles (Interface Specification, section 11.2).
+- A disturbance below STEP_THRESH in PHASE (a master step of a few hundred
+  ps to 16 ns at S = 2^14 and N = 2^14) asks the oscillator for more than
+  the DDMTD's fine-phase range, so the records turn coarse, the word stops
+  moving and the servo recovers only through HOLDOVER or FREQ. No test
+  covers it.
+- At S = 2^14 and N = 2^14 the margin at the first PHASE entry is small:
+  the loop model's natural entries reach 99 ps, while a forced entry of
+  62.5 ps already fails in some runs (`make loop-sweep`, listed in
+  `dv/known_issues.list`).
+- STEP now steps the time base on every valid record outside PHASE_THRESH
+  (31.25 ps), so software sees a small step at every relock after
+  HOLDOVER.
+- Phase lock within 300 exchanges is specified up to S = 2^23. At S = 2^24
+  the loop model found one start of 561 (+12.5 ppm) that stepped again and
+  again without PHASE_LOCK within 330 records, and about half of its runs
+  take a second step in PHASE. The servo unit bench at the spacing of
+  S = 2^24 locked from +20, -20 and +0.3 ppm in 105, 100 and 44 records.
+  Phase lock at S = 2^24 has not run on the two-node bench.
+- M01 and M02 are waived (`dv/mutants/waivers.tsv`). M01 shows only with an
+  rx_clk at a third of its rate, outside the clock table, and its
+  depth-46 counterexample was not reproduced (a bounded run passed depth 42
+  and was stopped). M02's drop branch cannot change what is resent.
 - M27 is proved equivalent on the master with the exchange engine's
   registered role (`formal/wtt_xchg_master_env.sv`), because the proof on
   the whole engine did not finish within the 3,600 s row limit.
@@ -247,26 +309,9 @@ file has not done.
   the partition of the mutated flop.
 - The schema bench with `+MUTANT=0` is checked only by its tests passing,
   not by comparing its logs with those of the product bench.
-- `make pnr` has not passed the register file. Its third attempt was
-  stopped in detailed routing at 13.4 GB with 11,203 violations left, on RTL
-  before the handshake restart.
-- The exchange table and the DDMTD detector were laid out on earlier RTL,
-  and six units were timed again with `make pnr-signoff` instead of being
-  laid out again, so the layout table is not a sign-off of the current RTL.
-- The exchange engine's own top (role decode, request arbitration and
-  counters) is not laid out as a unit and is timed only in `make synth`.
-- Phase lock at S = 2^24 has not been run on the two-node bench, because
-  its 16 records need over 2.7 x 10^8 cycles (6 to 25 hours of simulation),
-  so `lock_long_interval` checks phase lock at S = 2^15.
-- The full-ratio steady state has measured 95 exchanges, not 2,000,
-  because only about 95 fit into two hours at the measured bench speed.
 - The handshake restart after a reset of one side is argued, not checked,
   because metastability is modeled neither in simulation nor in the
   handshake proof.
-- Two bit errors in one marker character can pass the next-word check and
-  give a record that mixes two exchanges (Interface Specification, section
-  11.5). The round-trip bound or the step threshold keeps it from steering,
-  as `xchg_marker_seq_double_error` shows at S = 2^14 and 2^17.
 - A DELAY_REQ held after its entry was freed can pair two markers in one
   record if a SYNC number repeats within about one round trip, which the
   operating conditions of the Interface Specification, section 11.2,
@@ -274,24 +319,21 @@ file has not done.
 - A held DELAY_REQ n taken while a new entry n holds t2 is proved to count
   as that entry's own (`one_request`, `held_request`), but no test of the
   two-node bench reaches the case.
-- With the phase-loop gains for N = 2^14, the first PHASE entry on an
-  offset of a few ns can move the frequency past the unlock threshold, so
-  the servo falls back to FREQ once before it locks.
-- The cover point `c_dac_rail_high` is reached only by
-  `dac_saturation_high`, whose passing version has not been through
-  `make coverage`, so the coverage figure counts 11 of 12 cover points.
 - The rule that no link_down is counted before the first link-up is not
   checked in simulation, because a framer flop can start from a random 1
   that counts as a fall once its reset acts, so `regs_read_clear` clears
-  the counters after link-up.
-  For the same reason the handshake checker's delivery assertion runs only
-  while the destination is out of reset.
+  the counters after link-up, and the handshake checker's delivery
+  assertion runs only while the destination is out of reset.
 - Several tests read state inside the core (the time base value, exchange
-  records, servo status and the active calibration), which the Interface
-  Specification does not define, besides the ports and registers.
+  records, servo status and the active calibration) besides the ports and
+  registers.
 - `xchg_same_cycle_stamp_followup` fails and is listed in
   `dv/known_issues.list`, because the ports cannot bring a SYNC's receive
   stamp and its FOLLOW_UP into one cycle. The exchange-table proof and the
   protocol models cover that case.
-- The message model takes 198 s of its five-minute limit on this machine,
-  so it has little room to grow before it must be cut down.
+- The message model ran past its five-minute limit this round (799 s and
+  3,091 s at a load average of 27 to 37, against 198 s unloaded before),
+  and has not been timed on an unloaded machine since its extension check
+  was added.
+- The per-task time limit of `formal/run.sh` is wall-clock time, so a
+  proof can time out on a loaded machine.
