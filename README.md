@@ -246,14 +246,18 @@ the full ratio are in, but the release still lacks the following.
   bench each. The cause is the work itself, so the two-core figure needs
   fewer simulated cycles per test or a faster bench.
 - Seven exchange tests that passed before markers carried 8-bit numbers now
-  fail and are listed in `dv/known_issues.list`: `unknown_seq`,
-  `xchg_event_crossing_busy`, `xchg_late_delay_resp`,
-  `xchg_ready_slot_busy_arith`, `xchg_slave_step_during_arith`,
-  `xchg_slot_claim_during_arith` and `xchg_timeout_while_ready`. Several of
-  them inject numbers that differ from live ones only above bit 7 (for
-  example SYNC 257), which the 8-bit match reads as the live number, and
-  `xchg_slave_step_during_arith` may meet the new STEP rule, but none has
-  been analysed, so a design fault behind any of them is not ruled out.
+  fail and are listed in `dv/known_issues.list`. Four of them
+  (`xchg_event_crossing_busy`, `xchg_ready_slot_busy_arith`,
+  `xchg_slot_claim_during_arith`, `xchg_timeout_while_ready`) inject numbers
+  that differ from live ones only above bit 7 (for example n + 0x100), which
+  the 8-bit match reads as the live number, outside the operating condition
+  of the Interface Specification, section 11.2, and their stimuli have not
+  been rewritten. `unknown_seq` damages a DELAY_RESP's number and expects it
+  refused, while the slave matches a DELAY_RESP on its low eight bits only
+  and never checks the upper byte against the FOLLOW_UP's number.
+  `xchg_late_delay_resp` and `xchg_slave_step_during_arith` (which may meet
+  the new STEP rule) have not been analysed, so a design fault behind them is
+  not ruled out.
 - `make pnr` has not passed the register file. Its fourth attempt passed
   clock-tree synthesis and global routing and was stopped 80 % through its
   first detailed-routing pass, with 5,773 violations after 2 h 11 min at
