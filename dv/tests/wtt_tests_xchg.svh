@@ -759,7 +759,7 @@
       d = trial % 2;
       read_counts(1'b1, 0, c0);
       xg_next_sync(seq, idx);
-      extra = seq + 16'h4000;
+      extra = seq + 16'h0040;
       q.push_back(xg_core_word(TypeSync, extra[15:8], extra[7:0]));
       xg_place_behind(0, TypeSync, seq, q, d);
       gap = xg_find_marker(0, TypeSync, extra) - xg_find_marker(0, TypeSync, seq);
@@ -1115,8 +1115,8 @@
       longint      rec_m;
       read_counts(1'b1, 0, c0);
       xg_next_sync(n, idx);
-      m = n + 16'h2002;
-      c = n + 16'h0100;
+      m = n + 16'h007E;
+      c = n + 16'h007C;
       if (xg_inject_exchange(idx, m) < 0) fail("no room for exchange m before SYNC n");
       xg_place_claim(n, c, t[0], 0);
       wait_cycles(6000);
@@ -1173,7 +1173,7 @@
       u_s.u_apb.wr(RegXchgTimeout, 32'(timeout));
       read_counts(1'b1, 0, c0);
       xg_next_sync(n, idx);
-      m = n + 16'h2002;
+      m = n + 16'h007E;
       if (xg_inject_exchange(idx, m) < 0) fail("no room for exchange m before SYNC n");
       wait_cycles(6000);
       read_counts(1'b1, 0, c1);
@@ -1226,7 +1226,7 @@
       longint      rec_n;
       read_counts(1'b1, 0, c0);
       xg_next_sync(n, idx);
-      c = n + 16'h0100;
+      c = n + 16'h007C;
       xg_place_claim(n, c, t != 1, offsets[t]);
       wait_cycles(6000);
       read_counts(1'b1, 0, c1);

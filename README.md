@@ -172,7 +172,7 @@ Unless a row says otherwise, the figures were measured on the RTL of commit
 | Records over the 8-bit marker wrap | every record exact, none lost | 263 records, all exact, none lost (commit 0153b08) | 2^10 | 2^14 | `make test TEST=marker_seq_wrap SEED=81` |
 | Single-character damage of SYNC and DELAY_REQ | refused, no mixed record | 48 cases refused, no damaged exchange published (commit 0153b08) | 2^10 | 2^14 | `make test TEST=marker_single_char SEED=84` |
 | FOLLOW_UP header damaged into SYNC | refused, no mixed record | 48 headers changed, one with a valid check, refused by its info word (commit 0153b08) | 2^10 | 2^14 | `make test TEST=marker_header_as_sync SEED=83` |
-| Suite of `dv/tests.list` on the coverage build | every test passes | 59 passed, 8 failed: `xchg_same_cycle_stamp_followup` and seven exchange tests that fail since the 8-bit marker numbers, all in `dv/known_issues.list` | 2^10 | 2^14 | `make coverage` |
+| Suite of `dv/tests.list` on the coverage build | every test passes | 59 passed, 8 failed in the run of commit 05b35a8: `xchg_same_cycle_stamp_followup` and seven exchange tests that failed since the 8-bit marker numbers, four of which pass alone since their stimuli were corrected; the other four are in `dv/known_issues.list` | 2^10 | 2^14 | `make coverage` |
 | Line / branch coverage of `rtl/` without `rtl/sva/`, from lcov | 90 % / 90 % | 98.0 % (3,171 of 3,237) / 97.6 % (5,187 of 5,317), test-plan cover points 12 of 12 | 2^10 | 2^14 | `make coverage` |
 | Formal proofs | | 13 of 13 tasks pass in the two-core run of commit cb38d15 (287 s); in the eight-core run of commit 05b35a8 the crossing's cover task hit its 300 s wall-clock limit at a load average of about 25, and with the limit taken as processor time all 13 tasks pass (commit 0a981c6, crossing bounds 1,554 s of wall time at that load) | | | `make formal` |
 | Mutants, 32 rows | each killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 waived (M01, M02), 2 lines gone (M15, M22), in 923 s | 2^10 | 2^14 | `make mutants` |
@@ -220,7 +220,7 @@ The following units have no routed layout on the release RTL:
 This is not yet release 1.0. The marker protection and the servo fix for
 the full ratio are in, but the release still lacks the following.
 
-- An analysis of the seven exchange tests that fail since markers carry
+- An analysis of the three exchange tests that fail since markers carry
   8-bit numbers (see the known issues). Until then a data corruption case
   behind them is not ruled out.
 
@@ -245,19 +245,18 @@ the full ratio are in, but the release still lacks the following.
   tests (591 to 656 s each), and the unit-bench mutant rows rebuild a unit
   bench each. The cause is the work itself, so the two-core figure needs
   fewer simulated cycles per test or a faster bench.
-- Seven exchange tests that passed before markers carried 8-bit numbers now
-  fail and are listed in `dv/known_issues.list`. Four of them
+- Three exchange tests that passed before markers carried 8-bit numbers now
+  fail and are listed in `dv/known_issues.list`. `unknown_seq` damages a
+  DELAY_RESP's number and expects it refused, while the slave matches a
+  DELAY_RESP on its low eight bits only and never checks the upper byte
+  against the FOLLOW_UP's number. `xchg_late_delay_resp` and
+  `xchg_slave_step_during_arith` (which may meet the new STEP rule) have not
+  been analysed, so a design fault behind them is not ruled out. Four more
   (`xchg_event_crossing_busy`, `xchg_ready_slot_busy_arith`,
-  `xchg_slot_claim_during_arith`, `xchg_timeout_while_ready`) inject numbers
-  that differ from live ones only above bit 7 (for example n + 0x100), which
-  the 8-bit match reads as the live number, outside the operating condition
-  of the Interface Specification, section 11.2, and their stimuli have not
-  been rewritten. `unknown_seq` damages a DELAY_RESP's number and expects it
-  refused, while the slave matches a DELAY_RESP on its low eight bits only
-  and never checks the upper byte against the FOLLOW_UP's number.
-  `xchg_late_delay_resp` and `xchg_slave_step_during_arith` (which may meet
-  the new STEP rule) have not been analysed, so a design fault behind them is
-  not ruled out.
+  `xchg_slot_claim_during_arith`, `xchg_timeout_while_ready`) failed because
+  their stimuli injected numbers that differ from live ones only above bit 7;
+  with numbers 64 to 126 ahead they pass alone (seeds 67, 64, 59, 58) but
+  have not been through a CI run.
 - `make pnr` has not passed the register file. Its fourth attempt passed
   clock-tree synthesis and global routing and was stopped 80 % through its
   first detailed-routing pass, with 5,773 violations after 2 h 11 min at
