@@ -210,8 +210,8 @@ that this round changed are not used by them.
 
 The following units have no routed layout on the release RTL:
 
-- `wtt_exchange`, laid out whole for the first time on commit 55578c3 (the same engine RTL), passed clock-tree synthesis and global routing with +3.0 ps of setup slack at WC and 38,927 cells after synthesis, and was 60 % through its first detailed-routing pass with 5,028 violations when these figures were collected.
-- `wtt_framer`, started on commit cb38d15, was in global routing when these figures were collected. Its layout on the RTL before the marker change met every check.
+- `wtt_exchange`, laid out whole for the first time on commit 55578c3 (the same engine RTL), passed clock-tree synthesis and global routing with +3.0 ps of setup slack at WC and 38,927 cells after synthesis, and was 80 % through its first detailed-routing pass with 7,240 violations when these figures were collected.
+- `wtt_framer`, started on commit cb38d15, was in detailed routing when these figures were collected. Its layout on the RTL before the marker change met every check.
 - `wtt_servo` has not been laid out since the STEP change. Its layout on the earlier RTL met every check (+156.4 ps setup at WC).
 - `wtt_regs` has never finished (see the known issues).
 
