@@ -178,10 +178,10 @@ Unless a row says otherwise, the figures were measured on the RTL of commit
 | Mutants, 32 rows | each killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 waived (M01, M02), 2 lines gone (M15, M22), in 923 s | 2^10 | 2^14 | `make mutants` |
 | Per-landing CI on two cores (`taskset -c 0,1`) | 90 min | not within 90 min: stopped after 52 min with lint, elaboration, formal (287 s, pass), the coverage bench build (517 s) and 26 of 32 mutant rows done and none of the 68 suite entries finished | | | `bash .ci/run` |
 | Per-landing CI on eight cores | 30 min | not met: 59.8 min for the run of commit 05b35a8 beside a layout and two steady-state runs (lint 10 s, elaboration 12 s, coverage bench 173 s, mutants 925 s, the full-ratio bench 1,444 s and its test 1,919 s, the unit benches and suite 3,372 s). That run failed on the seven exchange tests now listed and on a wall-clock limit of the crossing's cover proof, which is a processor-time limit since | | | `bash .ci/run` |
-| Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (rx_clk +1173.5, dmtd_clk +1098.7, pclk +3558.2 ps), 140,539 cells, on the RTL of commit cb38d15, which later commits leave unchanged | | | `make synth` |
+| Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (in the exchange arithmetic's serial multiplier) (rx_clk +1173.5, dmtd_clk +1098.7, pclk +3558.2 ps), 140,539 cells, on the RTL of commit cb38d15, which later commits leave unchanged | | | `make synth` |
 | Layout per unit | all routed, no violation, slack 0 ps or more | see the table below | | | `make pnr` |
 | Synthesized netlist from unknown state, outputs known after reset | every output | 43 passed, 0 failed, 1,544 s of Icarus, netlist of commit cb38d15 | 2^14 | | `make gl-xcheck` |
-| Synthesized netlist in both nodes, `build_options` seed 36 | passes | not finished this round (its bench built in 1,243 s at 4.7 GB peak, the test was still running when these figures were collected); it passed on the netlist of commit 79b5de0 with 15 exact records | 2^14 | 2^14 | `make gl-test` |
+| Synthesized netlist in both nodes, `build_options` seed 36 | passes | passes on the netlist of commit cb38d15: 15 records, all exact, worst offset error 12.47 ps against true time, 380,929 cycles per node (bench build 1,243 s at 4.7 GB peak, run 2,542 s) | 2^14 | 2^14 | `make gl-test` |
 | Protocol models, message / table states and run time | five minutes each | 10,197,664 states in 799 s / 519,664 in 284 s, at a load average of 27 to 37 (commit ce05f0e) | | | `make model` |
 
 ## Layout
@@ -207,12 +207,12 @@ that this round changed are not used by them.
 | `wtt_timebase` | earlier round | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
 | `wtt_ddmtd` | 47049b6 | 15,131 | 0 | 0 | +776.2 | +61.9 | +1143.4 | +27.1 |
 | `wtt_merger` | 47049b6 | 5,476 | 0 | 0 | +451.9 | +66.9 | +405.1 | +13.7 |
+| `wtt_framer` | cb38d15 | 6,922 | 0 | 0 | +886.3 | +60.2 | +1097.9 | +12.3 |
 
 The following units have no routed layout on the release RTL:
 
-- `wtt_exchange`, laid out whole for the first time on commit 55578c3 (the same engine RTL), passed clock-tree synthesis and global routing with +3.0 ps of setup slack at WC and 38,927 cells after synthesis, and was 80 % through its first detailed-routing pass with 7,240 violations when these figures were collected.
-- `wtt_framer`, started on commit cb38d15, was in detailed routing when these figures were collected. Its layout on the RTL before the marker change met every check.
-- `wtt_servo` has not been laid out since the STEP change. Its layout on the earlier RTL met every check (+156.4 ps setup at WC).
+- `wtt_exchange`, laid out whole for the first time on commit 55578c3 (the same engine RTL), passed clock-tree synthesis and global routing with +3.0 ps of setup and +29.7 ps of hold slack at WC and 45,087 instances, above the 40,000-cell size named above, and its worst path runs through the serial multiplier (`wtt_mul_serial`), and was 80 % through its first detailed-routing pass with 7,240 violations when these figures were collected.
+- `wtt_servo` was queued behind the exchange engine and has not been laid out since the STEP change. Its layout on the earlier RTL met every check (+156.4 ps setup at WC).
 - `wtt_regs` has never finished (see the known issues).
 
 ## Release
@@ -223,15 +223,13 @@ the full ratio are in, but the release still lacks the following.
 - An analysis of the three exchange tests that fail since markers carry
   8-bit numbers (see the known issues). Until then a data corruption case
   behind them is not ruled out.
-
 - `make pnr` on every unit of the release RTL. The register file has never
-  finished its detailed routing, and the whole exchange engine, the framer
-  and the servo have no finished layout on this RTL (section Layout).
+  finished its detailed routing, and the whole exchange engine and the
+  servo have no finished layout on this RTL (section Layout).
 - The two-core run of the per-landing CI within 90 minutes, and a timed
   eight-core run on an otherwise idle machine.
 - The 2,000-exchange steady-state figures on the release RTL, at both
   ratios.
-- The gate-level test on the release netlist.
 
 ## Known issues
 
