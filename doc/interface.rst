@@ -1329,8 +1329,10 @@ State     Code  Activity
 ========  ====  ===================================================================
 IDLE      0     SERVO_EN low, or waiting for the slave port and its frequency error
 FREQ      1     Frequency loop on every frequency update
-STEP      2     Frequency loop, and the first valid record steps unless inside
-PHASE     3     Phase loop on every valid record that is not large
+STEP      2     Frequency loop, and the first valid record at a small frequency
+                error steps or enters PHASE
+PHASE     3     Phase loop on every valid record that is not large, frequency
+                aid while the phase term is held at the bound
 HOLDOVER  4     Word held at the integrator, no loop updates
 ========  ====  ===================================================================
 
@@ -1375,22 +1377,33 @@ The following table gives every transition.
 | STEP              | Frequency update              | STEP         | Frequency loop step,          |
 |                   |                               |              | frequency unlock counting     |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| STEP              | Valid record, inside          | PHASE        | Integrator loaded from the    |
-|                   |                               |              | word, record used as first    |
-|                   |                               |              | phase update                  |
+| STEP              | Valid record, entry allowed,  | PHASE        | Integrator loaded from the    |
+|                   | not large                     |              | word, bound flag clear,       |
+|                   |                               |              | record used as first phase    |
+|                   |                               |              | update                        |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| STEP              | Valid record, not inside      | STEP         | Step request by -offset,      |
-|                   |                               |              | state held until done or      |
+| STEP              | Valid record, entry allowed,  | STEP         | Step request by -offset,      |
+|                   | large                         |              | state held until done or      |
 |                   |                               |              | refused                       |
 +-------------------+-------------------------------+--------------+-------------------------------+
+| STEP              | Valid record, entry not       | STEP         | None                          |
+|                   | allowed                       |              |                               |
++-------------------+-------------------------------+--------------+-------------------------------+
 | STEP              | Step done                     | PHASE        | Integrator loaded from the    |
-|                   |                               |              | word, counters clear          |
+|                   |                               |              | word, bound flag clear,       |
+|                   |                               |              | counters clear                |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | STEP              | Step refused                  | STEP         | Next valid record is checked  |
 |                   |                               |              | again                         |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Valid record, not large       | PHASE        | Phase loop step, large and    |
 |                   |                               |              | missed cleared, lock counting |
++-------------------+-------------------------------+--------------+-------------------------------+
+| PHASE             | Frequency update, bound flag  | PHASE        | Aid step, frequency unlock    |
+|                   | set                           |              | counting                      |
++-------------------+-------------------------------+--------------+-------------------------------+
+| PHASE             | Frequency update, bound flag  | PHASE        | Frequency unlock counting     |
+|                   | clear                         |              |                               |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Valid record, large           | PHASE        | large counts, integrator and  |
 |                   |                               |              | word hold, missed cleared     |
@@ -1432,10 +1445,15 @@ old record is ignored and counts no miss. In FREQ records are ignored. A
 record that steps in STEP and the direct entry from STEP to PHASE clear no
 counters, so freq_bad keeps counting across them.
 
-STEP decides against PHASE_THRESH rather than STEP_THRESH, so the phase
-loop starts either right after a step or on an offset already inside the
-lock threshold. Section 13.10 gives the reason. A step in PHASE still
-needs step_run large records.
+Entry is allowed when the frequency error of the most recent frequency
+update of port s (the value of FREQ_ERROR) satisfies abs(y) <
+ENTRY_THRESH. A record that meets a frequency update in the same cycle is
+judged against the value before that update. STEP and PHASE both judge
+an offset against STEP_THRESH: STEP steps on the first large record at an
+allowed entry, and PHASE steps after step_run large records. Every offset
+below STEP_THRESH is removed by the phase loop at the bound, so a relock
+does not step the time base for a few picoseconds. Section 13.10 gives the
+budget behind ENTRY_THRESH, PHASE_BOUND, BOUND_FREQ and STEP_THRESH.
 
 A link loss or a change of the slave port is seen by the check of the
 cycle in which it happens, and is kept for a later check only when the
@@ -1493,6 +1511,27 @@ the rail, never past it and never away from it. Every loop step writes
 ``dac_word`` = W'[35:16] and pulses ``dac_load``, also when the value is
 unchanged.
 
+In PHASE the phase term is bounded. Let B = PHASE_BOUND x 2^16 and
+P0 = mul(PHASE_KP, e). When abs(P0) <= B the phase step is the loop step
+above and clears the bound flag. When abs(P0) > B the step is held at the
+bound: P = sign(P0) x B, dI = 0, so I' = I and W' = clamp(I + P, 0, MaxI),
+and the bound flag is set with the sign of P. The phase integrator
+therefore never winds up while the term is held.
+
+While the bound flag is set, every frequency update in PHASE makes an aid
+step. With h = +1 for a flag set by a positive P and h = -1 otherwise, it
+is the loop step above with
+
+   e = clamp(y + h x BOUND_FREQ, -2^31, 2^31 - 1),
+   dI = mul(FREQ_KI, e),  P = h x B
+
+and it leaves the flag unchanged. The integrator thus follows the measured
+frequency error until the DDMTD sees the recovered clock BOUND_FREQ away
+from the local one, in the direction that removes the offset. The aid
+runs only while the term is held, so it adds no frequency noise in steady
+state. In PHASE, abs(W - I) <= B after every step, except where W is
+clamped to a rail.
+
 Other changes of I and W are listed in the following table.
 
 =========================  ========================================  ========
@@ -1500,13 +1539,14 @@ Event                      Effect                                    dac_load
 =========================  ========================================  ========
 rst_n                      I = W = 0x80000 x 2^16, dac_word 0x80000  no
 Entering HOLDOVER          W := I, dac_word = I[35:16]               yes
-Entering PHASE from STEP   I := W, word unchanged                    no
+Entering PHASE from STEP   I := W, word unchanged, bound flag clear  no
 Entering FREQ by unlock    I := W, word unchanged                    no
 SERVO_EN low, every cycle  I := W := DAC_MANUAL x 2^16               see 13.8
 =========================  ========================================  ========
 
 STATUS.rail_high is set while ``dac_word`` is 0xFFFFF and STATUS.rail_low
 while it is 0, in every state and mode. INTEGRATOR reads I[35:4].
+SERVO_STATE.at_bound shows the bound flag, which is clear outside PHASE.
 
 13.6 Missed Exchanges
 ---------------------
@@ -1569,7 +1609,9 @@ The reset values of the servo registers lock the reference oscillator
 (50 ppm per 2^19 codes, 104.8576 units of 2^-40 per code) at the
 default interval S = 17 within the lock targets. The following table lists
 them. For another interval, software lowers both phase-loop shifts by
-17 - S (raising them when S is above 17).
+17 - S (raising them when S is above 17). PHASE_BOUND, BOUND_FREQ,
+ENTRY_THRESH and STEP_THRESH serve every S. BOUND_FREQ is PHASE_BOUND
+times the oscillator gain, so it changes with the oscillator.
 
 ==============  ===================  ====================================
 Register        Reset                Meaning
@@ -1582,7 +1624,10 @@ FREQ_THRESH     0x00100000           2^-20, about 0.95 ppm
 FREQ_UNLOCK     0x00800000           2^-17, about 7.6 ppm
 PHASE_THRESH    0x00000800           2048 LSB, 31.25 ps
 PHASE_UNLOCK    0x00004000           16384 LSB, 250 ps
-STEP_THRESH     0x00100000           2^20 LSB, 16 ns
+STEP_THRESH     0x00030000           196608 LSB, 3 ns
+PHASE_BOUND     0x1000               4096 codes, 0.39 ppm
+BOUND_FREQ      0x00068DB9           429497 units of 2^-40, 0.39 ppm
+ENTRY_THRESH    0x00040000           2^-22, about 0.24 ppm
 freq_lock_run   3
 phase_lock_run  16
 unlock_run      4
@@ -1605,14 +1650,30 @@ oscillator, and the rule of section 13.9 keeps both exactly at every S,
 because it changes the gains by the same power of two as the interval.
 
 The frequency error that the phase loop asks of the oscillator is about
-a x offset / (2^S x 1.875 ns). It must stay inside the range in which the
-DDMTD keeps its fine phase valid, which is about phase_tol / 2^28 at
-N = 16384 (0.95 ppm for the reset phase_tol of 255). At S = 14 the reset
-gains stay inside it for offsets up to about 200 ps, while a few
-nanoseconds ask several ppm. STEP therefore steps on every record outside
-PHASE_THRESH (section 13.3). Beyond the range the records turn coarse and
-no longer move the word, and the servo leaves PHASE by HOLDOVER after
-MISSED_RUN misses, or by FREQ when the frequency error passes FREQ_UNLOCK.
+a x offset / (2^S x 1.875 ns), several ppm for a few nanoseconds at
+S = 14. The DDMTD keeps its fine phase valid only while the local and
+recovered clocks differ by less than F = phase_tol x 2^26 / N units of
+2^-40, which is 1,044,480 (0.95 ppm) for the reset phase_tol of 255 at
+N = 16384 and sixteen times more at N = 1024. Beyond it the records turn
+coarse and no longer move the word. The bound of section 13.5 keeps the
+difference inside F with the budget
+
+   ENTRY_THRESH + BOUND_FREQ + overshoot < F
+
+where ENTRY_THRESH covers the frequency error left by the frequency loop at
+PHASE entry, BOUND_FREQ the difference that the aid settles at, and the
+overshoot the aid's approach to it and the DDMTD's noise. The reset values
+use 691,641 of the 1,044,480 at N = 16384 and leave 0.32 ppm for the
+overshoot. The same budget holds after a master step, a master frequency
+change inside BOUND_FREQ, or a relock of an upstream node, because the aid
+measures against the recovered clock's present frequency.
+
+At the bound the offset moves by BOUND_FREQ x 2^(S-40) x 1.875 ns per
+record, 12.0 ps at S = 14 with the reset value. STEP_THRESH is set so that
+an offset just below it is removed within the phase-lock budget at S = 14
+(250 records for 3 ns, then phase_lock_run records inside PHASE_THRESH),
+and larger offsets are stepped. At longer intervals the bound removes
+more per record.
 
 Phase lock within 300 exchanges is specified for the reset values of
 PHASE_KP and PHASE_KI with the shifts of section 13.9, for every S from 14
@@ -1625,11 +1686,8 @@ slow the lock.
 At long intervals the frequency error left at the transfer moves the
 offset by that error times the interval, so an error above about 0.1 ppm
 at S = 24 drives the offset past STEP_THRESH before the integrator has
-removed it. The servo then steps again after step_run large records and
-stays in PHASE, which lengthens the lock. At S = 24 the loop model of the
-verification environment found a start (+12.5 ppm) in which the servo
-stepped again and again without reaching PHASE_LOCK within 330 records,
-so software that needs the lock time must use S of 23 or less. SYNC_CFG
+removed it, and the servo steps again after step_run large records.
+Software that needs the lock time must use S of 23 or less. SYNC_CFG
 still accepts 24.
 
 14 PPS and Events
@@ -1788,7 +1846,7 @@ Offset         Name              Access  Reset       Description
 0x094          FREQ_UNLOCK       RW      0x00800000  Frequency unlock threshold, 2^-40
 0x098          PHASE_THRESH      RW      0x00000800  Phase lock threshold, 2^-16 ns
 0x09C          PHASE_UNLOCK      RW      0x00004000  Phase unlock threshold, 2^-16 ns
-0x0A0          STEP_THRESH       RW      0x00100000  Step threshold, 2^-16 ns
+0x0A0          STEP_THRESH       RW      0x00030000  Step threshold, 2^-16 ns
 0x0A4          RUNS              RW      0x04041003  Run lengths
 0x0A8          MISSED_RUN        RW      8           [7:0] missed exchanges before HOLDOVER, 0 disables
 0x0AC          DAC_MANUAL        RW      0x80000     [19:0] DAC word while SERVO_EN is low
@@ -1807,8 +1865,11 @@ Offset         Name              Access  Reset       Description
 0x0E0          STEP_CMD          RW      0           Step request and status
 0x0E4          SLEW_RATE         RW      0           [15:0] signed slew per cycle
 0x0E8          SLEW_TOTAL        RW      0           Signed slew total, a write starts the slew
+0x0EC          PHASE_BOUND       RW      0x1000      [15:0] bound of the phase term, DAC codes
 0x0F0          PPS_CFG           RW      53333       [23:0] PPS width in clk cycles (about 100 us)
 0x0F4          EVENT_CFG         RW      0x55        Edge selection, two bits per input
+0x0F8          BOUND_FREQ        RW      0x00068DB9  Frequency difference at the bound, 2^-40
+0x0FC          ENTRY_THRESH      RW      0x00040000  Frequency error for PHASE entry, 2^-40
 0x100          REC_SEQ           RS      0           Sequence and epochs, a read takes the record snapshot
 0x104          REC_DELAY_LO      RO      0           delay[31:0]
 0x108          REC_DELAY_HI      RO      0           delay[63:32]
@@ -1888,6 +1949,7 @@ SERVO_STATE   [4]        phase_lock      RO      0      PHASE_LOCK
 SERVO_STATE   [5]        holdover        RO      0      HOLDOVER
 SERVO_STATE   [6]        rail_high       RO      0      Upper rail
 SERVO_STATE   [7]        rail_low        RO      0      Lower rail
+SERVO_STATE   [8]        at_bound        RO      0      The phase term is held at the bound (section 13.5)
 STEP_CMD      [0]        relative        W       0      1 requests a relative step from the STEP registers
 STEP_CMD      [1]        absolute        W       0      1 requests an absolute step from the STEP registers
 STEP_CMD      [0]        busy            R       0      The register step is pending

@@ -231,6 +231,7 @@ package wtt_pkg;
     logic                holdover;
     logic                rail_high;
     logic                rail_low;
+    logic                at_bound;    // last phase update held at the bound
     logic [DacWidth-1:0] dac_word;
     logic signed [31:0]  integrator;  // integrator, top 32 bits
     wtt_freq_t           freq_error;  // last frequency error used
@@ -280,6 +281,9 @@ package wtt_pkg;
     logic [31:0] phase_thresh;        // 2^-16 ns
     logic [31:0] phase_unlock_thresh; // 2^-16 ns
     logic [31:0] step_thresh;         // 2^-16 ns
+    logic [15:0] phase_bound;         // whole DAC codes
+    logic [31:0] bound_freq;          // 2^-40
+    logic [31:0] entry_thresh;        // 2^-40
     logic [7:0]  freq_lock_run;
     logic [7:0]  phase_lock_run;
     logic [7:0]  unlock_run;
@@ -380,8 +384,11 @@ package wtt_pkg;
   localparam logic [11:0] RegStepCmd = 12'h0E0;
   localparam logic [11:0] RegSlewRate = 12'h0E4;
   localparam logic [11:0] RegSlewTotal = 12'h0E8;
+  localparam logic [11:0] RegPhaseBound = 12'h0EC;
   localparam logic [11:0] RegPpsCfg = 12'h0F0;
   localparam logic [11:0] RegEventCfg = 12'h0F4;
+  localparam logic [11:0] RegBoundFreq = 12'h0F8;
+  localparam logic [11:0] RegEntryThresh = 12'h0FC;
 
   // Last exchange record, snapshot on reading RegRecSeq
   localparam logic [11:0] RegRecSeq = 12'h100;

@@ -185,6 +185,6 @@ module wtt_regs_irq
   logic unused_irq;
   assign unused_irq = ^{bus_irq_wdata[31:IrqWidth], bus_irq_addr[1:0], servo_regs_status.state,
                         servo_regs_status.dac_word, servo_regs_status.integrator,
-                        servo_regs_status.freq_error};
+                        servo_regs_status.freq_error, servo_regs_status.at_bound};
 
 endmodule

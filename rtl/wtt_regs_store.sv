@@ -67,7 +67,10 @@ module wtt_regs_store
       freq_unlock_thresh: 32'h0080_0000,
       phase_thresh: 32'h0000_0800,
       phase_unlock_thresh: 32'h0000_4000,
-      step_thresh: 32'h0010_0000,
+      step_thresh: 32'h0003_0000,
+      phase_bound: 16'd4096,
+      bound_freq: 32'd429_497,
+      entry_thresh: 32'h0004_0000,
       freq_lock_run: 8'd3,
       phase_lock_run: 8'd16,
       unlock_run: 8'd4,
@@ -231,6 +234,9 @@ module wtt_regs_store
         RegPhaseThresh: servo_q.phase_thresh <= wdata;
         RegPhaseUnlock: servo_q.phase_unlock_thresh <= wdata;
         RegStepThresh:  servo_q.step_thresh <= wdata;
+        RegPhaseBound:  servo_q.phase_bound <= wdata[15:0];
+        RegBoundFreq:   servo_q.bound_freq <= wdata;
+        RegEntryThresh: servo_q.entry_thresh <= wdata;
         RegRuns: begin
           servo_q.freq_lock_run  <= wdata[7:0];
           servo_q.phase_lock_run <= wdata[15:8];
@@ -402,7 +408,8 @@ module wtt_regs_store
     2'b00, Port1En ? ddmtd_regs_result[1].phase : 14'd0, 2'b00, ddmtd_regs_result[0].phase
   };
   assign servo_state_word = {
-    24'd0,
+    23'd0,
+    servo_regs_status.at_bound,
     servo_regs_status.rail_low,
     servo_regs_status.rail_high,
     servo_regs_status.holdover,
@@ -473,6 +480,9 @@ module wtt_regs_store
         RegPhaseThresh: rdata = servo_q.phase_thresh;
         RegPhaseUnlock: rdata = servo_q.phase_unlock_thresh;
         RegStepThresh: rdata = servo_q.step_thresh;
+        RegPhaseBound: rdata = {16'd0, servo_q.phase_bound};
+        RegBoundFreq: rdata = servo_q.bound_freq;
+        RegEntryThresh: rdata = servo_q.entry_thresh;
         RegRuns: begin
           rdata = {
             servo_q.step_run, servo_q.unlock_run, servo_q.phase_lock_run, servo_q.freq_lock_run

@@ -123,6 +123,9 @@
 #define WTT_INTEGRATOR          0x0B4u
 #define WTT_SERVO_STATE         0x0B8u
 #define WTT_FREQ_ERROR          0x0BCu
+#define WTT_PHASE_BOUND         0x0ECu
+#define WTT_BOUND_FREQ          0x0F8u
+#define WTT_ENTRY_THRESH        0x0FCu
 
 #define WTT_GAIN(mant, shift)   (((mant) & 0xFFFFu) | (((shift) & 0x1Fu) << 16))
 #define WTT_RUNS_VALUE(freq_lock, phase_lock, unlock, step) \
