@@ -29,3 +29,11 @@ export GDS_ALLOW_EMPTY    = fake.*
 
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
+
+# The register file is mostly flops behind wide read and write decode, and
+# at the shared density its first detailed-routing pass ran for hours at
+# about 14 GB. It is placed at a lower density to give the router room.
+ifeq ($(UNIT),wtt_regs)
+export CORE_UTILIZATION   = 25
+export PLACE_DENSITY      = 0.40
+endif
