@@ -47,6 +47,10 @@ package wtt_ref_servo_pkg;
     COV_MANUAL_LOAD,
     COV_SERVO_OFF,
     COV_INTERVAL_LEARNED,
+    COV_ENTRY_REFUSED,
+    COV_BOUND_HELD,
+    COV_BOUND_RELEASED,
+    COV_AID_STEP,
     COV_COUNT
   } cov_e;
 
@@ -72,6 +76,8 @@ package wtt_ref_servo_pkg;
     bit                              phase_lock;
     longint                          integ;
     longint                          word;
+    bit                              at_bound;
+    bit                              bound_positive;
     int unsigned                     freq_ok;
     int unsigned                     freq_bad;
     int unsigned                     phase_ok;
@@ -120,6 +126,8 @@ package wtt_ref_servo_pkg;
       phase_lock = 1'b0;
       integ = longint'(DacNominal) <<< 16;
       word = integ;
+      at_bound = 1'b0;
+      bound_positive = 1'b0;
       clear_counters();
       freq_error = '0;
       slave_prev = -1;
@@ -190,12 +198,9 @@ package wtt_ref_servo_pkg;
       return e < 0 ? -p : p;
     endfunction
 
-    function void pi_update(wtt_gain_t kp, wtt_gain_t ki, longint e);
-      longint d;
-      longint p;
+    // One loop step from the integrator change d and the proportional term p
+    function void loop_step(longint d, longint p);
       longint s;
-      d = mul(ki, e);
-      p = mul(kp, e);
       s = integ + d + p;
       if (d > 0 && s > MaxI) begin
         integ = integ > clamp(MaxI - p, 0, MaxI) ? integ : clamp(MaxI - p, 0, MaxI);
@@ -212,11 +217,52 @@ package wtt_ref_servo_pkg;
       if (dac_word() == '0) cov[COV_RAIL_LOW]++;
     endfunction
 
+    function void pi_update(wtt_gain_t kp, wtt_gain_t ki, longint e);
+      loop_step(mul(ki, e), mul(kp, e));
+    endfunction
+
+    function longint bound_term();
+      longint b;
+      b = longint'(cfg.phase_bound) <<< 16;
+      return bound_positive ? b : -b;
+    endfunction
+
+    // Phase step, held at the bound with the integrator unchanged
+    function void phase_step(longint e);
+      longint p0;
+      p0 = mul(cfg.phase_kp, e);
+      if (magnitude(p0) <= (longint'(cfg.phase_bound) <<< 16)) begin
+        if (at_bound) cov[COV_BOUND_RELEASED]++;
+        at_bound = 1'b0;
+        pi_update(cfg.phase_kp, cfg.phase_ki, e);
+      end else begin
+        at_bound = 1'b1;
+        bound_positive = p0 > 0;
+        loop_step(0, bound_term());
+        cov[COV_BOUND_HELD]++;
+      end
+    endfunction
+
+    // Frequency aid while the phase term is held
+    function void aid_step(logic signed [31:0] y);
+      longint target;
+      longint e;
+      target = bound_positive ? longint'(cfg.bound_freq) : -longint'(cfg.bound_freq);
+      e = clamp(longint'(y) + target, -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
+      loop_step(mul(cfg.freq_ki, e), bound_term());
+      cov[COV_AID_STEP]++;
+    endfunction
+
+    function bit entry_allowed();
+      return magnitude(longint'(freq_error)) < longint'(cfg.entry_thresh);
+    endfunction
+
     function void enter_holdover(cause_e why);
       state = SERVO_HOLDOVER;
       cause = why;
       freq_lock = 1'b0;
       phase_lock = 1'b0;
+      at_bound = 1'b0;
       clear_counters();
       word = integ;
       loads++;
@@ -242,6 +288,7 @@ package wtt_ref_servo_pkg;
     function void enter_phase(longint cycle);
       state = SERVO_PHASE;
       integ = word;
+      at_bound = 1'b0;
       timer_origin = cycle;
       timer_misses = 0;
     endfunction
@@ -283,6 +330,7 @@ package wtt_ref_servo_pkg;
         state = SERVO_IDLE;
         freq_lock = 1'b0;
         phase_lock = 1'b0;
+        at_bound = 1'b0;
         clear_counters();
         integ = longint'(dac_manual) <<< 16;
         word  = integ;
@@ -353,6 +401,7 @@ package wtt_ref_servo_pkg;
         freq_lock = 1'b0;
         phase_lock = 1'b0;
         state = SERVO_FREQ;
+        at_bound = 1'b0;
         clear_counters();
         integ = word;
         cov[COV_FREQ_UNLOCK]++;
@@ -379,7 +428,10 @@ package wtt_ref_servo_pkg;
           pi_update(cfg.freq_kp, cfg.freq_ki, longint'(y));
           unlock_count(y);
         end
-        SERVO_PHASE: unlock_count(y);
+        SERVO_PHASE: begin
+          if (at_bound) aid_step(y);
+          unlock_count(y);
+        end
         default: ;
       endcase
     endfunction
@@ -394,6 +446,7 @@ package wtt_ref_servo_pkg;
         if (large_run >= run_of(cfg.step_run)) begin
           issue_step(rec);
           state = SERVO_STEP;
+          at_bound = 1'b0;
           clear_counters();
           cov[COV_STEP_RUN]++;
           return;
@@ -402,7 +455,7 @@ package wtt_ref_servo_pkg;
         large_run = 0;
         e = clamp(-longint'(rec.offset), -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
         if (rec.offset == 64'sh8000_0000_0000_0000) e = (64'sd1 <<< 31) - 1;
-        pi_update(cfg.phase_kp, cfg.phase_ki, e);
+        phase_step(e);
       end
 
       // Lock counting, offset_wide above every threshold
@@ -431,7 +484,6 @@ package wtt_ref_servo_pkg;
     function void record(wtt_xrec_t rec, logic [EpochWidth-1:0] epoch, longint cycle);
       bit     valid;
       bit     is_large;
-      bit     is_inside;
       longint gap;
       longint span;
       int     top;
@@ -459,20 +511,21 @@ package wtt_ref_servo_pkg;
       valid = !rec.coarse;
       is_large = valid && (rec.offset_wide || rec.offset == 64'sh8000_0000_0000_0000 ||
                            magnitude(longint'(rec.offset)) > longint'(cfg.step_thresh));
-      // Only a record already inside the phase threshold enters PHASE without a step
-      is_inside = valid && !rec.offset_wide && rec.offset != 64'sh8000_0000_0000_0000 &&
-          magnitude(longint'(rec.offset)) < longint'(cfg.phase_thresh);
       if (valid && rec.offset_wide) cov[COV_WIDE_OFFSET]++;
 
       case (state)
         SERVO_STEP: begin
+          // Records act only at a small frequency error, judged before a
+          // frequency update of the same cycle
           if (valid && !step_pending) begin
-            if (is_inside) begin
+            if (!entry_allowed()) begin
+              cov[COV_ENTRY_REFUSED]++;
+            end else if (is_large) begin
+              issue_step(rec);
+            end else begin
               enter_phase(cycle);
               cov[COV_PHASE_DIRECT]++;
               phase_record(rec, 1'b0);
-            end else begin
-              issue_step(rec);
             end
           end
         end
