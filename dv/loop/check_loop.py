@@ -11,6 +11,7 @@ import tempfile
 import numpy as np
 
 import wtt_loop_model as lm
+from wtt_loop_model import clamp31
 
 
 def parse_gain(text):
@@ -19,29 +20,61 @@ def parse_gain(text):
 
 
 # =============================================================================
-# Per-update gains: the word step of each update against the PI law
+# Per-update gains: the word step of each update against the loop law
 # =============================================================================
 
-def clamp31(v):
-    return max(-(1 << 31), min((1 << 31) - 1, v))
+TOLERANCE = 2.0  # codes, quantization of the logged word and integrator
 
 
 def check_updates(rows, params, rep):
+    """Frequency loop, bounded phase steps, aid steps and the PHASE entry rule."""
     fki = lm.gain_value(*params.freq_ki)
     fkp = lm.gain_value(*params.freq_kp)
     pki = lm.gain_value(*params.phase_ki)
-    pkp = lm.gain_value(*params.phase_kp)
+    bound = float(params.phase_bound)
     word = lm.DAC_NOMINAL
     y_prev = None
-    e_prev = 0
-    in_phase = False
-    step_possible = False
+    y_reg = 0
+    term = 0.0      # phase term of the last step in PHASE, codes
+    flag = 0        # bound flag: -1, 0 or +1
+    pending = None  # error of a record whose load is due
+    restart = False
+    aid_due = 0     # records seen since a frequency update that the aid missed
     worst = 0.0
     checked = 0
     bad = 0
+    coarse = 0
+
+    def fail(text):
+        nonlocal bad
+        bad += 1
+        if bad <= 5:
+            rep.fail(text)
+
+    def phase_law(base, e, from_term):
+        p0 = lm.mul_fixed(params.phase_kp, e)
+        integ = base - from_term
+        if abs(p0) <= params.bound:
+            return integ + pki * e + p0 / 65536.0, p0 / 65536.0, 0
+        h = 1 if p0 > 0 else -1
+        return integ + h * bound, h * bound, h
+
     for i, r in enumerate(rows):
         nxt = rows[i + 1] if i + 1 < len(rows) else None
         rails = word in (0, lm.DAC_MAX) or r.dac_word in (0, lm.DAC_MAX)
+        if r.state not in (lm.STATE_STEP, lm.STATE_PHASE):
+            flag, term, pending, restart = 0, 0.0, None, False
+
+        # A new FREQ_ERROR in PHASE at the bound needs its aid load by the next record
+        if r.state == lm.STATE_PHASE and flag and r.freq_error != y_reg and r.kind == "X":
+            aid_due = max(aid_due, 1)
+        if r.kind == "X" and aid_due:
+            aid_due += 1
+            if aid_due > 2:
+                fail(f"{r.time_ns:.0f} ns: frequency error {y_reg} at the bound made no aid step")
+                aid_due = 0
+        if not flag:
+            aid_due = 0
 
         # Frequency loop: one load per update
         if r.kind == "D" and r.state in (lm.STATE_FREQ, lm.STATE_STEP):
@@ -57,62 +90,90 @@ def check_updates(rows, params, rep):
                 if not rails:
                     checked += 1
                     worst = max(worst, abs(err))
-                    if abs(err) > 2.0:
-                        bad += 1
-                        if bad <= 5:
-                            rep.fail(f"{r.time_ns:.0f} ns: frequency update y {r.freq_error} moved "
-                                     f"the word by {r.dac_word - word}, PI law {expect:.1f}")
+                    if abs(err) > TOLERANCE:
+                        fail(f"{r.time_ns:.0f} ns: frequency update y {r.freq_error} moved "
+                             f"the word by {r.dac_word - word}, PI law {expect:.1f}")
             y_prev = r.freq_error
         if r.state != lm.STATE_STEP and r.state != lm.STATE_FREQ:
             y_prev = None
 
-        # Phase loop: a valid record moves the word once, a large one never
-        if r.kind == "X" and r.state in (lm.STATE_STEP, lm.STATE_PHASE) and not r.coarse:
-            entering = r.state == lm.STATE_STEP or not in_phase
-            # In STEP every record outside PHASE_THRESH steps, in PHASE only large ones
-            if r.state == lm.STATE_STEP:
-                large = abs(r.offset) >= params.phase_thresh
-            else:
-                large = abs(r.offset) > params.step_thresh
-            loaded = nxt is not None and nxt.kind == "D"
-            if r.state == lm.STATE_PHASE and large and loaded and nxt.state == lm.STATE_PHASE:
-                rep.fail(f"{r.time_ns:.0f} ns: record with offset {r.offset} above the step "
-                         "threshold moved the word")
-            if large:
-                step_possible = True
-            if not large and loaded and nxt.state == lm.STATE_PHASE:
-                e = clamp31(-r.offset)
-                if entering:
-                    e_prev = 0
-                expect = pki * e + pkp * (e - e_prev)
-                err = (nxt.dac_word - r.dac_word) - expect
-                # A step after a run of large records is not logged: it
-                # restarts the phase loop bumplessly, as at an entry
-                if step_possible:
-                    restart = (nxt.dac_word - r.dac_word) - (pki * e + pkp * e)
-                    if abs(restart) < abs(err):
-                        err = restart
-                step_possible = False
-                if nxt.dac_word not in (0, lm.DAC_MAX) and r.dac_word not in (0, lm.DAC_MAX):
-                    checked += 1
-                    worst = max(worst, abs(err))
-                    if abs(err) > 2.0:
-                        bad += 1
-                        if bad <= 5:
-                            rep.fail(f"{r.time_ns:.0f} ns: record offset {r.offset} moved the word "
-                                     f"by {nxt.dac_word - r.dac_word}, PI law {expect:.1f}")
-                e_prev = e
-                in_phase = True
-            elif not large and r.state == lm.STATE_PHASE and nxt is not None and nxt.kind == "X":
-                rep.fail(f"{r.time_ns:.0f} ns: valid record with offset {r.offset} did not load "
-                         "the word")
-        if r.state not in (lm.STATE_STEP, lm.STATE_PHASE):
-            in_phase = False
+        # Records in STEP and PHASE
+        if r.kind == "X" and r.state in (lm.STATE_STEP, lm.STATE_PHASE):
+            if r.coarse and r.state == lm.STATE_PHASE:
+                coarse += 1
+                if coarse <= 5:
+                    rep.fail(f"{r.time_ns:.0f} ns: coarse record seq {r.seq} in PHASE")
+            if pending is not None:
+                fail(f"{r.time_ns:.0f} ns: valid record before seq {r.seq} did not load the word")
+                pending = None
+            large = abs(r.offset) > params.step_thresh
+            loads = nxt is not None and nxt.kind == "D" and nxt.state == lm.STATE_PHASE
+            if not r.coarse and r.state == lm.STATE_STEP:
+                # FREQ_ERROR reaches STATUS up to 80 cycles after its update
+                soon = nxt is not None and nxt.time_ns - r.time_ns < 80 * lm.PERIOD_S * 1e9
+                allowed = [abs(v) < params.entry_thresh for v in
+                           (r.freq_error, nxt.freq_error if soon else r.freq_error)]
+                if loads and not any(allowed):
+                    fail(f"{r.time_ns:.0f} ns: record seq {r.seq} entered PHASE at frequency "
+                         f"error {r.freq_error}, not below ENTRY_THRESH")
+                if loads and large:
+                    fail(f"{r.time_ns:.0f} ns: record seq {r.seq} with offset {r.offset} above "
+                         "STEP_THRESH entered PHASE")
+                if loads:
+                    flag, term, restart = 0, 0.0, False
+                    pending = clamp31(-r.offset)
+                elif large and any(allowed):
+                    restart = True
+                elif all(allowed) and not restart and nxt is not None:
+                    # A record while a step is pending is ignored, so only one
+                    # that follows no step must enter
+                    fail(f"{r.time_ns:.0f} ns: record seq {r.seq} with offset {r.offset} at "
+                         f"frequency error {r.freq_error} did not enter PHASE")
+            elif not r.coarse:
+                if large:
+                    # A step may follow, and then the loop restarts from the word
+                    restart = True
+                else:
+                    pending = clamp31(-r.offset)
+
+        # Loads in PHASE: the pending record's step, an aid step, or HOLDOVER
+        if r.kind == "D" and r.state == lm.STATE_PHASE:
+            base = word
+            options = []
+            if pending is not None:
+                starts = (term, 0.0) if restart else (term,)
+                options += [("phase", phase_law(base, pending, t)) for t in starts]
+            if flag:
+                e = clamp31(r.freq_error + flag * params.bound_freq)
+                options.append(("aid", (base - term + fki * e + flag * bound, term, flag)))
+            options.append(("holdover", (base - term, term, flag)))
+            name, (expect, new_term, new_flag) = min(
+                options, key=lambda o: abs(r.dac_word - o[1][0]))
+            err = r.dac_word - expect
+            if name == "holdover" and abs(err) <= TOLERANCE and pending is None:
+                pass
+            elif not rails and r.dac_word not in (0, lm.DAC_MAX):
+                checked += 1
+                worst = max(worst, abs(err))
+                if abs(err) > TOLERANCE or name == "holdover":
+                    what = (f"record error {pending}" if pending is not None else
+                            f"aid at y {r.freq_error}, bound flag {flag}" if flag else
+                            "no record and the bound flag clear")
+                    fail(f"{r.time_ns:.0f} ns: load in PHASE to word {r.dac_word} from {base}, "
+                         f"{what}: nearest law {name} gives {expect:.1f}")
+            if name == "phase" or pending is not None and name == "holdover":
+                pending, restart = None, False
+            if name == "aid":
+                aid_due = 0
+            term, flag = new_term, new_flag
+        y_reg = r.freq_error
         word = r.dac_word
-    rep.info(f"per-update PI law: {checked} updates, worst word error {worst:.2f} codes "
-             f"(quantization bound 2)")
+    rep.info(f"per-update loop law: {checked} updates, worst word error {worst:.2f} codes "
+             f"(quantization bound {TOLERANCE:.0f})")
+    if coarse:
+        rep.info(f"{coarse} coarse records in PHASE")
     if bad == 0 and checked > 0:
-        rep.ok("every update follows the PI law within the quantization bound")
+        rep.ok("every update follows the loop law within the quantization bound")
     elif checked == 0:
         rep.info("no update to check")
 
@@ -135,9 +196,13 @@ def freq_segments(rows):
     return segs
 
 
-def check_freq(rows, params, rep, rng):
+def freq_noise(rows, params):
     step_y = [r.freq_error for r in rows if r.kind == "D" and r.state == lm.STATE_STEP]
-    noise = params.freq_noise or (float(np.std(step_y)) if len(step_y) >= 8 else 4.0e5)
+    return params.freq_noise or (float(np.std(step_y)) if len(step_y) >= 8 else 4.0e5)
+
+
+def check_freq(rows, params, rep, rng):
+    noise = freq_noise(rows, params)
     rep.info(f"frequency noise per update {noise * lm.FREQ_UNIT * 1e6:.3f} ppm")
     word = lm.DAC_NOMINAL
     index = {id(r): i for i, r in enumerate(rows)}
@@ -212,7 +277,7 @@ def check_phase(rows, params, rep, rng, targets):
         return
     for recs in stretches:
         # Entry: the record that left STEP, or the first one after a step
-        if recs[0].state == lm.STATE_STEP and abs(recs[0].offset) >= params.phase_thresh:
+        if recs[0].state == lm.STATE_STEP and abs(recs[0].offset) > params.step_thresh:
             recs = recs[1:]
         if len(recs) < 10:
             continue
@@ -358,6 +423,7 @@ def check_log(path, params, targets=False):
     rep = lm.Report()
     rng = np.random.default_rng(params.seed)
     rows = lm.read_log(path)
+    params = lm.LoopParams(**{**params.__dict__, "freq_noise": freq_noise(rows, params)})
     rep.info(f"{path}: {len(rows)} rows")
     if not rows:
         rep.fail("empty log")
@@ -374,7 +440,11 @@ def check_log(path, params, targets=False):
 # =============================================================================
 
 def synthetic_log(path, params, seed, fault=None):
-    """A lock from +20 ppm written by the exact integer servo on the VCXO model."""
+    """A lock from -20 ppm written by the exact integer servo on the VCXO model.
+
+    The phase loop starts by a direct entry at 1.2 ns, so it runs at the
+    bound with aid steps on every second interval before its linear part.
+    """
     rng = np.random.default_rng(seed)
     rows = []
     e_local = -20.0e-6 + 3.0e-6 * rng.standard_normal()
@@ -384,66 +454,79 @@ def synthetic_log(path, params, seed, fault=None):
     t = 0.0
     x = 0.0
     interval = params.interval_s
-    window = interval / 2
+    window = interval * 2
     freq_ki = params.freq_ki
     phase_kp = params.phase_kp
     if fault == "freq_gain":
         freq_ki = (freq_ki[0], freq_ki[1] - 1)
     if fault == "phase_gain":
         phase_kp = (phase_kp[0] // 4, phase_kp[1])
+    bound = 1 << 40 if fault == "no_bound" else params.bound
 
     def freq_now():
         return e_local + k * ((word >> 16) - lm.DAC_NOMINAL)
 
-    def row(kind, offset=0, state=lm.STATE_PHASE, coarse=0, seq=0, lock=(1, 0)):
-        y = int(-freq_now() / lm.FREQ_UNIT)
+    def measure():
+        return int(-freq_now() / lm.FREQ_UNIT + rng.normal(0.0, 1.0e5))
+
+    def row(kind, y, state, offset=0, coarse=0, seq=0, lock=(1, 0)):
         rows.append(lm.Row(kind, t * 1e9, seq, int(offset), x / lm.LSB_PER_PS, y, word >> 16,
                            state, lock[0], lock[1], coarse))
 
-    # Frequency loop
+    # Frequency loop, then STEP until the error allows an entry
     ok = 0
-    for _ in range(60):
+    y = 0
+    state = lm.STATE_FREQ
+    for _ in range(80):
         t += window
         x += freq_now() * window * lm.LSB_PER_S
-        y = int(-freq_now() / lm.FREQ_UNIT + rng.normal(0.0, 3.0e5))
+        y = measure()
         integ, word = lm.pi_fixed(integ, params.freq_kp, freq_ki, y)
-        ok = ok + 1 if abs(y) < params.freq_thresh else 0
-        rows.append(lm.Row("D", t * 1e9, 0, 0, x / lm.LSB_PER_PS, y, word >> 16,
-                           lm.STATE_FREQ, 0, 0, 0))
-        if ok >= params.freq_lock_run:
+        row("D", y, state, lock=(int(state == lm.STATE_STEP), 0))
+        if state == lm.STATE_FREQ:
+            ok = ok + 1 if abs(y) < params.freq_thresh else 0
+            if ok >= params.freq_lock_run:
+                state = lm.STATE_STEP
+        elif abs(y) < params.entry_thresh:
             break
+    if fault == "entry":
+        y = params.entry_thresh
 
-    # Step on the first record, then the phase loop from a residual offset
+    # Direct entry below STEP_THRESH, then records and frequency updates
     seq = 100
-    x = 2.0e9
+    x = 1.2e3 * lm.LSB_PER_PS
     noise = 2.0 * lm.LSB_PER_PS
-    for n in range(160):
+    flag = 0
+    for n in range(400):
         t += interval
         x += freq_now() * interval * lm.LSB_PER_S
-        if n == 1:
-            x += 5000.0
-        coarse = 1 if n > 0 and rng.random() < 0.03 else 0
+        coarse = 1 if fault == "coarse" and n == 150 else 0
         meas = int(round(x + rng.normal(0.0, noise))) + (40000 if coarse else 0)
         state = lm.STATE_STEP if n == 0 else lm.STATE_PHASE
-        row("X", meas, state, coarse, seq)
+        row("X", y, state, meas, coarse, seq)
         seq += 1
         if n == 0:
-            x -= meas
             integ = word
-            continue
-        if coarse:
-            continue
-        e = clamp31(-meas)
-        if fault != "stuck":
-            integ, word = lm.pi_fixed(integ, phase_kp, params.phase_ki, e)
-        row("D", 0, lm.STATE_PHASE)
+        if not coarse and fault != "stuck":
+            integ, word, flag = lm.phase_fixed(integ, phase_kp, params.phase_ki,
+                                               clamp31(-meas), bound)
+            row("D", y, lm.STATE_PHASE)
+        if n % 2:
+            y = measure()
+            if flag and fault != "no_aid":
+                integ, word = lm.aid_fixed(integ, params.freq_ki, y, flag, bound,
+                                           params.bound_freq)
+                row("D", y, lm.STATE_PHASE)
     lm.write_log(path, rows)
+
+
+FAULTS = ("freq_gain", "phase_gain", "stuck", "no_bound", "no_aid", "coarse", "entry")
 
 
 def self_test(params):
     failures = 0
     with tempfile.TemporaryDirectory() as tmp:
-        for case in (None, "freq_gain", "phase_gain", "stuck"):
+        for case in (None, *FAULTS):
             path = os.path.join(tmp, f"synthetic_{case or 'good'}.csv")
             synthetic_log(path, params, 7, case)
             rep = check_log(path, params)

@@ -34,25 +34,7 @@ END_SHORT = ("lock", "FREQ", "step2", "noPL", "noFL", "HOLD")
 
 
 @dataclass
-class AcqParams:
-    log2n: int = 14
-    sync_log2: int = 14
-    avg_log2: int = -1  # -1: the reset value 15 - log2n
-    freq_kp: tuple = (0, 0)
-    freq_ki: tuple = (28000, 7)
-    phase_kp: tuple = (47787, 3)
-    phase_ki: tuple = (54613, 7)
-    freq_thresh: int = 0x0010_0000
-    freq_unlock: int = 0x0080_0000
-    phase_thresh: int = 0x0000_0800
-    step_thresh: int = 0x0010_0000
-    freq_lock_run: int = 3
-    phase_lock_run: int = 16
-    unlock_run: int = 4
-    step_run: int = 4
-    missed_run: int = 8
-    phase_tol: int = 255  # DDMTD_CFG.phase_tol, 1/16384 of a period per beat
-    ppm_per_code: float = 50.0 / (1 << 19)
+class AcqParams(lm.LoopParams):
     pull_limit_ppm: float = 50.0
     freq_noise_ppm: float = 0.36  # per frequency update
     offset_noise_ps: float = 6.0  # per record
@@ -62,15 +44,6 @@ class AcqParams:
     freq_lock_limit_ms: float = 3.0
     phase_limit: int = 330  # records after FREQ_LOCK before giving up
     restep_ends: bool = True  # a step in PHASE ends the run, or only counts
-    seed: int = 1
-
-    @property
-    def n(self):
-        return 1 << self.log2n
-
-    @property
-    def k(self):
-        return self.avg_log2 if self.avg_log2 >= 0 else min(max(15 - self.log2n, 0), 7)
 
     @property
     def interval(self):
@@ -78,20 +51,13 @@ class AcqParams:
 
     @property
     def coarse_limit(self):
-        """Frequency error (fraction) above which consecutive beat phases disagree."""
-        tol = self.phase_tol >> (14 - self.log2n)
-        return tol / ((self.n + 1.0) * self.n)
+        """Clock difference (fraction) at which records turn coarse."""
+        return self.fine_limit * lm.FREQ_UNIT
 
     @property
     def report_delay(self):
         """Last rx edge of a window to the update pulse: W + 7 helper edges, 142 clk."""
         return self.n / 8 + 7 + 142
-
-    def gains_for_interval(self):
-        """Reset gains with both phase shifts moved by S - 17."""
-        self.phase_kp = (47787, 3 + self.sync_log2 - 17)
-        self.phase_ki = (54613, 7 + self.sync_log2 - 17)
-        return self
 
 
 @dataclass
@@ -117,10 +83,8 @@ def mul(mant, shift, e):
     return np.where(e < 0, -p, p)
 
 
-def pi_step(integ, kp, ki, e):
-    """One loop step of the servo on int64 arrays; returns (I', W')."""
-    d = mul(ki[0], ki[1], e)
-    p = mul(kp[0], kp[1], e)
+def loop_step(integ, d, p):
+    """Loop step with anti-windup on int64 arrays; returns (I', W')."""
     s = integ + d + p
     high = (d > 0) & (s > MAX_I)
     low = (d < 0) & (s < 0) & ~high
@@ -129,6 +93,25 @@ def pi_step(integ, kp, ki, e):
     i_plain = np.clip(integ + d, 0, MAX_I)
     new = np.where(high, i_high, np.where(low, i_low, i_plain))
     return new, np.clip(new + p, 0, MAX_I)
+
+
+def pi_step(integ, kp, ki, e):
+    return loop_step(integ, mul(ki[0], ki[1], e), mul(kp[0], kp[1], e))
+
+
+def phase_step(integ, kp, ki, e, bound):
+    """Phase step with the term held at the bound; returns (I', W', flag)."""
+    p0 = mul(kp[0], kp[1], e)
+    at = np.abs(p0) > bound
+    flag = np.where(at, np.sign(p0), 0)
+    d = np.where(at, 0, mul(ki[0], ki[1], e))
+    new, word = loop_step(integ, d, np.where(at, flag * bound, p0))
+    return new, word, flag
+
+
+def aid_step(integ, ki, y, flag, bound, bound_freq):
+    e = np.clip(y + flag * bound_freq, -(1 << 31), FREQ_LIMIT)
+    return loop_step(integ, mul(ki[0], ki[1], e), flag * bound)
 
 
 class Plant:
@@ -188,13 +171,12 @@ class Plant:
 
     def x_at(self, t):
         """Offset at a time at or before the present one (per run)."""
-        x = np.zeros_like(t)
-        found = np.zeros(t.shape, dtype=bool)
-        for j in range(self.DEPTH - 1, -1, -1):
-            ok = ~found & (self.hist_t[:, j] <= t)
-            x = np.where(ok, self.hist_x[:, j] + self.hist_e[:, j] * (t - self.hist_t[:, j]) *
-                         LSB_PER_CYCLE, x)
-            found |= ok
+        # Load times are ascending per run, so the last one not after t applies
+        j = (self.hist_t <= t[:, None]).sum(axis=1) - 1
+        found = j >= 0
+        j = np.maximum(j, 0)
+        rows = np.arange(t.size)
+        x = self.hist_x[rows, j] + self.hist_e[rows, j] * (t - self.hist_t[rows, j]) * LSB_PER_CYCLE
         return np.where(found, x, self.hist_x[:, 0])
 
     def x_now(self, t):
@@ -209,26 +191,19 @@ def gain_arrays(gain, runs):
     return mant, shift
 
 
-def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
+def simulate(p, start_ppm, entry_offset, seed):
     """Runs from link-up, one per element of start_ppm and entry_offset.
 
-    The two nodes start with unrelated times, so the first fine record in STEP
-    always steps. entry_offset forces the offset of the first fine record in
-    PHASE after that step (NaN leaves it as the plant made it), and
-    residual_ppm moves the oscillator by that much when the step is done.
-    gains may give per-run (mantissa, shift) arrays for freq_kp, freq_ki,
-    phase_kp and phase_ki.
+    The two nodes start with unrelated times, so the first record that STEP
+    acts on always steps. entry_offset forces the offset of the first fine
+    record in PHASE after that step (NaN leaves it as the plant made it).
     """
     rng = np.random.default_rng(seed)
     start_ppm = np.asarray(start_ppm, dtype=float)
     entry_offset = np.asarray(entry_offset, dtype=float)
     runs = start_ppm.size
-    residual = np.zeros(runs) if residual_ppm is None else np.asarray(residual_ppm, dtype=float)
-    gains = dict(gains or {})
-    for name in ("freq_kp", "freq_ki", "phase_kp", "phase_ki"):
-        gains[name] = gain_arrays(gains.get(name, getattr(p, name)), runs)
-    f_kp, f_ki = gains["freq_kp"], gains["freq_ki"]
-    p_kp, p_ki = gains["phase_kp"], gains["phase_ki"]
+    f_kp, f_ki, p_kp, p_ki = (gain_arrays(getattr(p, name), runs)
+                              for name in ("freq_kp", "freq_ki", "phase_kp", "phase_ki"))
     plant = Plant(p, start_ppm, rng)
     # Unrelated times of day, far above the step threshold
     plant.x[:] = rng.uniform(1.0e9, 1.0e12, size=runs) * rng.choice((-1.0, 1.0), size=runs)
@@ -253,6 +228,9 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
     entry_x = np.full(runs, np.nan)
     transfer = np.full(runs, np.nan)
     coarse_phase = np.zeros(runs, dtype=i64)
+    last_y = np.zeros(runs, dtype=i64)
+    flag = np.zeros(runs, dtype=i64)
+    bound = i64(p.bound)
 
     beat0 = (p.n + 1.0)
     win = float(1 << p.k)
@@ -304,7 +282,7 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
             span = win * beat
             y_win = (plant.x_at(edge) - plant.x_at(edge - span)) / (span * LSB_PER_CYCLE)
             y_beat = (plant.x - plant.x_at(t_next - beat)) / (beat * LSB_PER_CYCLE)
-            coarse = np.maximum(np.abs(y_win), np.abs(y_beat)) > p.coarse_limit
+            coarse = np.maximum(np.abs(y_win), np.abs(y_beat)) >= p.coarse_limit
             slot = q_tail[r] % q_depth
             q_t[r, slot] = t_sync[r]
             q_x[r, slot] = plant.x[r] + rng.normal(0.0, noise_x, size=r.size)
@@ -333,6 +311,13 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
                 integ = np.where(loop, ni, integ)
                 word = np.where(loop, nw, word)
                 plant.set_word(word >> 16, loop, p.load_latency)
+            aid = in_phase & (flag != 0)
+            if aid.any():
+                ni, nw = aid_step(integ, f_ki, y, flag, bound, p.bound_freq)
+                integ = np.where(aid, ni, integ)
+                word = np.where(aid, nw, word)
+                plant.set_word(word >> 16, aid, p.load_latency)
+            last_y = np.where(m_freq, y, last_y)
             freq_ok = np.where(in_freq, np.where(mag < p.freq_thresh, freq_ok + 1, 0), freq_ok)
             locked = in_freq & (freq_ok >= lock_run)
             if locked.any():
@@ -341,13 +326,23 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
                 for c in (freq_ok, freq_bad, phase_ok, large_run, missed):
                     c[locked] = 0
             watch = in_step | in_phase
-            worst_y = np.where(in_phase, np.maximum(worst_y, mag / ONE_PPM), worst_y)
+            # Clock difference in PHASE over the window, without the measurement noise
+            worst_y = np.where(in_phase, np.maximum(worst_y, np.abs(frac) / 1.0e-6), worst_y)
             freq_bad = np.where(watch, np.where(mag > p.freq_unlock, freq_bad + 1, 0), freq_bad)
             unlocked = watch & (freq_bad >= unlock_run)
             end = np.where(unlocked & (end < 0), END_TO_FREQ, end)
             late = in_freq & (t_next > limit_t)
             end = np.where(late & (end < 0), END_NO_FREQ_LOCK, end)
             t_freq = np.where(m_freq, t_freq + period, t_freq)
+
+            # In PHASE with the bound flag clear an update only counts unlock, so
+            # the updates up to the last one before the next record are skipped
+            # to keep long intervals fast
+            idle = m_freq & (state == STATE_PHASE) & (flag == 0)
+            if idle.any():
+                upcoming = np.minimum(t_rec, t_sync + rec_delay)
+                skip = np.floor(np.maximum(upcoming - t_freq, 0.0) / period)
+                t_freq = np.where(idle & np.isfinite(skip), t_freq + skip * period, t_freq)
 
         # ---------------------------------------------------------------------
         # Record arrival
@@ -378,13 +373,13 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
 
             mag = np.abs(meas)
             large = mag > p.step_thresh
-            inside = mag < p.phase_thresh
             e_int = np.clip(-np.rint(meas), -(1 << 31), (1 << 31) - 1).astype(i64)
 
-            # STEP: fine record inside the phase threshold enters PHASE, any other steps
-            in_step = (st == STATE_STEP) & ~old & fine
-            direct = in_step & inside
-            step_now = in_step & ~inside
+            # STEP acts only at a small frequency error: steps when large, else enters PHASE
+            allowed = np.abs(last_y[r]) < p.entry_thresh
+            in_step = (st == STATE_STEP) & ~old & fine & allowed
+            direct = in_step & ~large
+            step_now = in_step & large
             # PHASE: coarse records are misses, large ones held until step_run
             ph = (st == STATE_PHASE) & ~old
             ph_coarse = ph & ~fine
@@ -410,14 +405,12 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
                                                transfer[s])
                     plant.x[s] -= meas[mask]
                     plant.hist_x[s] -= meas[mask][:, None]
-                    plant.start[s] += residual[s] * 1.0e-6
-                    plant.e[s] += residual[s] * 1.0e-6
-                    plant.hist_e[s, -1] += residual[s] * 1.0e-6
                     epoch[s] += 1
                     steps[s] += 1
                     stepped[s] = True
                     state[s] = STATE_PHASE
                     integ[s] = word[s]
+                    flag[s] = 0
                     for c in (freq_ok, freq_bad, phase_ok, large_run, missed):
                         c[s] = 0
 
@@ -426,6 +419,7 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
                 transfer[d] = np.where(np.isnan(transfer[d]), -(plant.e[d]) / 1.0e-6, transfer[d])
                 state[d] = STATE_PHASE
                 integ[d] = word[d]
+                flag[d] = 0
                 entry_x[d] = np.where(np.isnan(entry_x[d]), meas[direct], entry_x[d])
 
             loop = np.zeros(runs, dtype=bool)
@@ -433,9 +427,10 @@ def simulate(p, start_ppm, entry_offset, seed, gains=None, residual_ppm=None):
             if loop.any():
                 e_all = np.zeros(runs, dtype=i64)
                 e_all[r] = e_int
-                ni, nw = pi_step(integ, p_kp, p_ki, e_all)
+                ni, nw, nf = phase_step(integ, p_kp, p_ki, e_all, bound)
                 integ = np.where(loop, ni, integ)
                 word = np.where(loop, nw, word)
+                flag = np.where(loop, nf, flag)
                 plant.set_word(word >> 16, loop, p.load_latency)
 
             # Lock counting after every fine record in PHASE that issued no step

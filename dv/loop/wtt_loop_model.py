@@ -27,26 +27,77 @@ def gain_value(mant, shift):
     return mant / float(1 << shift) / 65536.0
 
 
+# The phase-loop shifts of the reset values hold at S = 17 and move with S
+RESET_SYNC_LOG2 = 17
+RESET_PHASE_KP = (47787, 3)
+RESET_PHASE_KI = (54613, 7)
+
+
+def interval_gain(gain, sync_log2):
+    return (gain[0], gain[1] + sync_log2 - RESET_SYNC_LOG2)
+
+
 @dataclass
 class LoopParams:
     sync_log2: int = 14
+    log2n: int = 14
+    avg_log2: int = -1           # -1: the reset value 15 - log2n
     freq_kp: tuple = (0, 0)
     freq_ki: tuple = (28000, 7)
-    phase_kp: tuple = (47787, 0)
-    phase_ki: tuple = (54613, 4)
+    phase_kp: tuple = None       # None: the reset value for sync_log2
+    phase_ki: tuple = None
     freq_thresh: int = 0x0010_0000
-    freq_lock_run: int = 3
-    step_thresh: int = 0x0010_0000
+    freq_unlock: int = 0x0080_0000
     phase_thresh: int = 0x0000_0800
+    phase_unlock: int = 0x0000_4000
+    step_thresh: int = 0x0003_0000
+    phase_bound: int = 0x1000
+    bound_freq: int = 0x0006_8DB9
+    entry_thresh: int = 0x0004_0000
+    freq_lock_run: int = 3
+    phase_lock_run: int = 16
+    unlock_run: int = 4
+    step_run: int = 4
+    missed_run: int = 8
+    phase_tol: int = 255
     ppm_per_code: float = 50.0 / (1 << 19)
     meas_noise_ps: float = 0.0   # 0: estimated from the log
     freq_noise: float = 0.0      # 2^-40 units, 0: estimated from the log
     runs: int = 400
     seed: int = 1
 
+    def __post_init__(self):
+        if self.phase_kp is None:
+            self.phase_kp = interval_gain(RESET_PHASE_KP, self.sync_log2)
+        if self.phase_ki is None:
+            self.phase_ki = interval_gain(RESET_PHASE_KI, self.sync_log2)
+
+    @property
+    def n(self):
+        return 1 << self.log2n
+
+    @property
+    def k(self):
+        return self.avg_log2 if self.avg_log2 >= 0 else min(max(15 - self.log2n, 0), 7)
+
     @property
     def interval_s(self):
         return (1 << self.sync_log2) * PERIOD_S
+
+    @property
+    def update_cycles(self):
+        """Frequency updates come once per window of 2^k beats."""
+        return float((1 << self.k) * (self.n + 1))
+
+    @property
+    def bound(self):
+        """Phase-term bound B on the 36-bit word."""
+        return self.phase_bound << 16
+
+    @property
+    def fine_limit(self):
+        """Clock difference (2^-40) beyond which the DDMTD's records turn coarse."""
+        return self.phase_tol * (1 << 26) / self.n
 
     @property
     def code_freq(self):
@@ -60,11 +111,7 @@ class LoopParams:
 
 
 def default_params(sync_log2):
-    """Reset gains, with the phase shifts scaled for the sync interval."""
-    p = LoopParams(sync_log2=sync_log2)
-    p.phase_kp = (47787, 3 - (17 - sync_log2))
-    p.phase_ki = (54613, 7 - (17 - sync_log2))
-    return p
+    return LoopParams(sync_log2=sync_log2)
 
 
 # =============================================================================
@@ -124,16 +171,18 @@ def write_log(path, rows):
 MAX_I = (1 << 36) - 1
 
 
+def clamp31(v):
+    return max(-(1 << 31), min((1 << 31) - 1, v))
+
+
 def mul_fixed(gain, e):
     mant, shift = gain
     p = min((mant * abs(e)) >> shift, 1 << 36)
     return -p if e < 0 else p
 
 
-def pi_fixed(integ, kp, ki, e):
-    """One PI update on the 36-bit integrator; returns (integrator, word)."""
-    d = mul_fixed(ki, e)
-    p = mul_fixed(kp, e)
+def step_fixed(integ, d, p):
+    """Loop step with anti-windup from dI and P; returns (integrator, word)."""
     s = integ + d + p
     if d > 0 and s > MAX_I:
         integ = max(integ, min(max(MAX_I - p, 0), MAX_I))
@@ -142,6 +191,24 @@ def pi_fixed(integ, kp, ki, e):
     else:
         integ = min(max(integ + d, 0), MAX_I)
     return integ, min(max(integ + p, 0), MAX_I)
+
+
+def pi_fixed(integ, kp, ki, e):
+    return step_fixed(integ, mul_fixed(ki, e), mul_fixed(kp, e))
+
+
+def phase_fixed(integ, kp, ki, e, bound):
+    """Phase step with the bounded term; returns (integrator, word, flag of -1, 0 or 1)."""
+    p0 = mul_fixed(kp, e)
+    if abs(p0) <= bound:
+        return (*pi_fixed(integ, kp, ki, e), 0)
+    h = 1 if p0 > 0 else -1
+    return (*step_fixed(integ, 0, h * bound), h)
+
+
+def aid_fixed(integ, ki, y, h, bound, bound_freq):
+    """Aid step on a frequency update while the flag h is set."""
+    return step_fixed(integ, mul_fixed(ki, clamp31(y + h * bound_freq)), h * bound)
 
 
 # =============================================================================
@@ -159,6 +226,8 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
     word before that; history[k] is the word after record k - len(history).
     process holds per-interval offset noise of the plant (runs x steps).
     Intervals without a valid record (coarse or missing) leave the word alone.
+    While the phase term is held at the bound, the frequency updates of each
+    interval make aid steps, with params.freq_noise on the measured error.
     """
     if history is None:
         history = [w0] * (delay + 1)
@@ -170,18 +239,28 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
 
     runs = params.runs
     g = params.code_offset
+    kc = params.code_freq
     kp = gain_value(*params.phase_kp)
     ki = gain_value(*params.phase_ki)
+    fki = gain_value(*params.freq_ki)
+    bound = float(params.phase_bound)
+    per_interval = float(1 << params.sync_log2) / params.update_cycles
     if noise is None:
         noise = rng.normal(0.0, noise_lsb, size=(runs, steps))
     x = np.full(runs, float(x0))
     true = np.zeros((runs, steps))
     meas = np.zeros((runs, steps))
     words = np.zeros((runs, steps))
+    flag = np.zeros(runs)
     if fixed:
         integ = [int(w0) << 16] * runs
+        flags = [0] * runs
+        w_fixed = [int(w0) << 16] * runs
     else:
         integ = np.full(runs, float(w0))
+    w = np.full(runs, float(w0))
+    # Aid noise from its own generator, so the fixed and float runs see the same
+    aid_rng = np.random.default_rng(params.seed + 1)
     for n in range(steps):
         m = x + noise[:, n]
         true[:, n] = x
@@ -190,21 +269,39 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
         if valid is not None and not valid[n]:
             held = np.ones(runs, dtype=bool)
         if fixed:
-            w = np.zeros(runs)
             for r in range(runs):
-                e = int(np.clip(-round(m[r]), -(1 << 31), (1 << 31) - 1))
                 if held[r]:
-                    w[r] = words[r, n - 1] if n else w0
                     continue
-                integ[r], word = pi_fixed(integ[r], params.phase_kp, params.phase_ki, e)
-                w[r] = word >> 16
+                e = clamp31(-int(round(m[r])))
+                integ[r], w_fixed[r], flags[r] = phase_fixed(integ[r], params.phase_kp,
+                                                             params.phase_ki, e, params.bound)
         else:
             e = -m
-            new_integ = np.clip(integ + ki * e, 0.0, DAC_MAX)
-            w = np.clip(new_integ + kp * e, 0.0, DAC_MAX)
-            prev = words[:, n - 1] if n else np.full(runs, float(w0))
-            w = np.where(held, prev, w)
+            p0 = kp * e
+            at = np.abs(p0) > bound
+            new_integ = np.where(at, integ, np.clip(integ + ki * e, 0.0, DAC_MAX))
+            new_w = np.clip(new_integ + np.clip(p0, -bound, bound), 0.0, DAC_MAX)
+            w = np.where(held, w, new_w)
             integ = np.where(held, integ, new_integ)
+            flag = np.where(held, flag, np.where(at, np.sign(p0), 0.0))
+        aids = int(np.floor((n + 1) * per_interval + 0.5) - np.floor(n * per_interval + 0.5))
+        for _ in range(aids):
+            y_noise = aid_rng.normal(0.0, params.freq_noise, size=runs) if params.freq_noise else 0.0
+            if fixed:
+                for r in range(runs):
+                    if flags[r]:
+                        y = int(-kc * ((w_fixed[r] >> 16) - w_eq) + (y_noise[r] if params.freq_noise
+                                                                       else 0.0))
+                        integ[r], w_fixed[r] = aid_fixed(integ[r], params.freq_ki, y, flags[r],
+                                                         params.bound, params.bound_freq)
+            else:
+                y = -kc * (w - w_eq) + y_noise
+                on = flag != 0
+                integ = np.where(on, np.clip(integ + fki * (y + flag * params.bound_freq), 0.0,
+                                             DAC_MAX), integ)
+                w = np.where(on, np.clip(integ + flag * bound, 0.0, DAC_MAX), w)
+        if fixed:
+            w = np.array([v >> 16 for v in w_fixed], dtype=float)
         words[:, n] = w
         w_eff = frac * word_at(words, n - delay - 1) + (1.0 - frac) * word_at(words, n - delay)
         x = x + g * (w_eff - w_eq)

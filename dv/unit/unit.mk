@@ -87,7 +87,7 @@ LOOP_LOGS ?= $(BUILD)/dv_logs_n10/lock_10km_43.csv $(BUILD)/dv_logs_n10/steady_s
 loop-check:
 	@python3 $(UNIT_DV)/loop/check_loop.py $(LOOP_LOGS)
 
-# Acquisition sweep of the loop model over start error, offset at PHASE entry
-# and the legal phase-loop gains, outside CI
+# Acquisition sweep of the loop model over S = 14 to 23, forced offsets at
+# PHASE entry and the frequency loop's residual error, outside CI
 loop-sweep:
 	@python3 $(UNIT_DV)/loop/sweep_lock.py
