@@ -144,6 +144,35 @@ count one link_down at the start of a run. For this reason
 checker's delivery assertion is checked only while the destination is out
 of reset.
 
+1.7 Folders
+-----------
+
+The following table lists the folders of the repository.
+
+================  ====================================================================
+Folder            Contents
+================  ====================================================================
+``rtl/``          Design sources and the file lists
+``rtl/lib/``      Synchronizer, handshake, RAM and serial arithmetic wrappers
+``rtl/sva/``      Bound assertion checkers
+``dv/tb/``        Two-node testbench and true-time monitor
+``dv/bfm/``       APB, link and PCS, VCXO and traffic models
+``dv/ref/``       Reference models of the exchange arithmetic and the servo
+``dv/unit/``      Unit benches of the arithmetic, DDMTD with merger and servo
+``dv/loop/``      NumPy and SciPy model of the servo loop and its log check
+``dv/tests/``     Top-level tests
+``dv/scripts/``   Suite runner
+``dv/coverage/``  Coverage flow, exclusions and cover points
+``dv/model/``     Murphi models of the exchange protocol
+``dv/mutants/``   Mutation table, waivers and script
+``dv/gl/``        Gate-level benches of the synthesized netlist
+``formal/``       SymbiYosys proofs, their properties and their sizes
+``doc/``          Interface Specification, Verification Environment and Design Review
+``sw/``           C register header
+``syn/``          Synthesis and layout configuration and constraints
+``.ci/``          CI entry point
+================  ====================================================================
+
 2 Checks
 ========
 
@@ -226,8 +255,8 @@ frequency loop's settling and the phase loop's step response envelope and
 steady state against the model. ``make unit`` runs its self-test, in which a
 generated good log must pass and three logs with a planted fault (a wrong
 frequency gain, a wrong phase gain, a loop that does not move) must fail.
-``make loop-check`` runs it on the logs named by ``LOOP_LOGS``. It is not a
-step of CI.
+``make loop-check`` runs it on the logs named by ``LOOP_LOGS``, and CI runs it
+as its last step.
 
 3 Unit Benches
 ==============
@@ -281,13 +310,16 @@ Test                      Use
 ``link_selftest``         The link and traffic models against their own contract
 ========================  ===============================================================
 
-In CI the unit benches and the suite run once, on the coverage builds of
-``make coverage``, with the verdicts of ``make test``. CI also runs
-``steady_state`` shortened to at least 200 exchanges, and
-``lock_full_ratio``. The 2,000-exchange runs (``make steady-2000`` and
-``make steady-full-2000``), ``make steady-full`` at the full ratio and
-S = 2^17, and ``make options``, which runs ``build_options`` on every
-shipped build, run outside CI.
+CI (``.ci/run``) runs ``make lint``, ``make elab``, ``make formal``, the unit
+benches and the per-landing list ``dv/landing.list`` at N = 2^10 together
+with its N = 2^14 entries, and then ``make loop-check``. ``make regress``
+holds the rest and is run before a release and after large RTL changes. It
+runs every test of ``dv/tests.list``, ``make coverage`` (section 5), every
+mutant row, ``lock_full_ratio`` at N = 2^14 and the loop check. The
+2,000-exchange runs (``make steady-2000`` and ``make steady-full-2000``),
+``make steady-full`` at the full ratio and S = 2^17, and ``make options``,
+which runs ``build_options`` on every shipped build, stay outside CI as make
+targets, as do layout and the gate-level benches.
 
 4.2 Contents
 ------------
@@ -525,3 +557,292 @@ flop types by small models in ``dv/gl``. The netlist and its units are kept
 as modules of their own, so each unit is compiled once and shared by both
 nodes. The cell models carry no delays or timing checks, so the test checks
 the netlist's function and not its timing.
+
+10 Measurement Conditions
+=========================
+
+10.1 Lock, Steady State and Arithmetic
+--------------------------------------
+
+The simulation figures of the README come from the two-node bench, with a
+modeled 10 km link and 5 ps RMS jitter on every clock edge, and with every
+flop starting from a random value (section 1.6). Each figure is taken at the
+DDMTD ratio N, the sync interval S (in cycles) and the commit given in its
+row. The figures of commit 05b35a8 come from the CI check run of that commit
+or from the run named in the row. Lock and steady-state figures come from
+single seeds and were measured while layout runs loaded the machine.
+
+Frequency lock is counted from the slave port's link-up, and phase lock from
+frequency lock. ``lock_long_interval`` reaches FREQ_LOCK at S = 2^24 before
+the master has sent a SYNC, and then locks its phase at S = 2^15, because
+phase lock at S = 2^24 takes hours of simulation on this bench. The servo
+unit bench row feeds the servo records at the spacing of S = 2^24. It ran on
+commit c760692, whose servo RTL is the same as that of commit 05b35a8.
+
+Steady-state figures are the mean, the RMS about the mean and the worst
+offset against true time (section 2.2). The 200-exchange figure is the
+``steady_state`` run of the suite. Both 2,000-exchange runs were stopped
+before their 2,000th exchange, so their figures are taken from their
+exchange logs. The run of ``make steady-2000`` on commit cb38d15 reached 603
+exchanges. At the full ratio, one run of ``make steady-full-2000`` on commit
+cb38d15 reached 509 exchanges and one on commit c760692 reached 967. Commit
+c760692 has the same servo RTL and an earlier link RTL, and the ranges in the
+row span the two runs.
+
+The latency figure is the marker arrival less the true arrival over ten
+receive resets, five per direction, which covered 4 and 5 different
+bitslips. The marker protection figures were taken on commit 0153b08. In
+``marker_header_as_sync`` one of the 48 changed headers has a valid check,
+and it is refused by its info word.
+
+10.2 Suite, Coverage and Mutants
+--------------------------------
+
+The suite and coverage figures come from the ``make coverage`` step of the CI
+run of commit 05b35a8. Its eight failures are
+``xchg_same_cycle_stamp_followup`` and seven exchange tests that have failed
+since markers carry 8-bit numbers (section 11.3). Four of the seven pass
+alone since their stimuli were corrected, and the other three are listed in
+``dv/known_issues.list`` together with ``xchg_same_cycle_stamp_followup``.
+The coverage figures follow the definitions of section 5, and the cover
+points are those of the test plan. The mutant figure comes from the same CI
+run and counts 32 rows, of which two are gone (section 6.1).
+
+10.3 Formal Proofs
+------------------
+
+All 13 tasks passed in 287 s in the two-core CI run of commit cb38d15. In
+the eight-core run of commit 05b35a8, the cover task of the crossing reached
+its 300 s wall-clock limit at a load average of about 25. Since commit
+0a981c6 ``formal/run.sh`` limits each task by processor time and keeps a
+wall-clock limit for hangs only. With that limit all 13 tasks pass, and the
+crossing's bounds took 1,554 s of wall time at the same load.
+
+10.4 CI Run Time
+----------------
+
+At the commits measured, CI ran lint, elaboration and the proofs, then the
+suite once on the coverage build, ``lock_full_ratio`` on its own bench, every
+mutant row and the loop check. The two-core run (``taskset -c 0,1 bash
+.ci/run`` on a clean clone of commit cb38d15) was stopped after 52 min. The
+eight-core run of commit 05b35a8 took 59.8 min beside a layout and two
+steady-state runs. It failed on the seven exchange tests of section 11.3 and
+on the wall-clock limit of the crossing's cover proof (section 10.3). The
+following table lists the steps.
+
+===========================  =====================  =====================
+Step                         Two cores, cb38d15     Eight cores, 05b35a8
+===========================  =====================  =====================
+Lint                         done                   10 s
+Elaboration                  done                   12 s
+Formal proofs                287 s, pass            see section 10.3
+Coverage bench build         517 s                  173 s
+Mutants                      26 of 32 rows done     925 s
+Full-ratio bench build       not reported           1,444 s
+Full-ratio lock test         not reported           1,919 s
+Unit benches and suite       none of the 68 suite   3,372 s
+                             entries finished
+===========================  =====================  =====================
+
+10.5 Synthesis, Layout and Gate Level
+-------------------------------------
+
+``make synth`` ran on the RTL of commit cb38d15, and the worst clk path lies
+in the serial multiplier of the exchange arithmetic. The RTL has since
+changed only in the package and the register file. Commit 2e5feb9 adds the
+PHASE_BOUND, BOUND_FREQ and ENTRY_THRESH registers and a status bit, which
+the netlist does not contain, and lowers the reset value of STEP_THRESH.
+
+The default build synthesizes to about 141,000 cells, above the 40,000 cells
+up to which the flow is run on a whole block. ``make pnr`` therefore lays
+out the units one at a time from one configuration and one SDC. The exchange
+engine (``wtt_exchange``) is laid out whole, with its master sequencers,
+slave table, arithmetic and counters in one run, in place of the separate
+master, table and arithmetic runs of earlier rounds. A unit's ports get
+separate minimum and maximum delays, taken from virtual clocks that carry a
+200 ps source latency for the clock tree of the neighbouring units.
+
+The source files of every routed unit are the same at its RTL commit as at
+the head of the repository, and none of these units uses the package fields
+added since. The time base and the PPS unit come from ``make pnr-signoff``
+on layouts of earlier rounds, and their RTL has not changed since.
+
+Both gate-level benches ran on the netlist of commit cb38d15 at N = 2^14.
+``make gl-xcheck`` took 1,544 s of Icarus. ``make gl-test`` simulated 380,929
+cycles per node, and its bench build took 1,243 s at a peak of 4.7 GB and its
+run 2,542 s.
+
+10.6 Protocol Models
+--------------------
+
+The model figures were taken on commit ce05f0e at a load average of 27 to
+37. The message model ran in 799 s in that run and in 3,091 s in another at
+the same load, against 198 s on an unloaded machine before its extension
+check was added.
+
+11 Known Issues
+===============
+
+11.1 Release Status
+-------------------
+
+This is not yet release 1.0. The marker protection and the servo fix for the
+full ratio are in, but the release still lacks the following:
+
+* an analysis of the three exchange tests that fail since markers carry
+  8-bit numbers (section 11.3), because until then a data corruption case
+  behind them is not ruled out,
+* ``make pnr`` on every unit of the release RTL (section 11.2),
+* the two-core run of the per-landing CI within 90 minutes, and a timed
+  eight-core run on an otherwise idle machine,
+* the 2,000-exchange steady-state figures on the release RTL, at both
+  ratios.
+
+11.2 Run Time and Layout
+------------------------
+
+The per-landing CI does not finish within 90 minutes on two cores or within
+30 minutes on eight (section 10.4). In the eight-core run the suite alone
+took 9,424 s of processor time on the coverage bench. It was led by the three
+tests that cross the 8-bit marker wrap (over 4 x 10^6 cycles each at
+S = 2^14, 636 to 893 s each), the 200-exchange steady state (856 s) and the
+saturation and holdover tests (591 to 656 s each), and each unit-bench
+mutant row rebuilds a unit bench. The cause is the work itself, so the
+two-core figure needs fewer simulated cycles per test or a faster bench.
+
+``make pnr`` has not passed the register file (``wtt_regs``). Its fourth
+attempt passed clock-tree synthesis and global routing and was stopped 80 %
+through its first detailed-routing pass, with 5,773 violations after
+2 h 11 min at 14.1 GB, to free memory for the CI check run. Its third
+attempt was stopped in the same pass at 13.4 GB with 11,203 violations.
+
+The exchange engine was laid out whole for the first time on commit 55578c3,
+which has the same engine RTL. It passed clock-tree synthesis and global
+routing with +3.0 ps of setup and +29.7 ps of hold slack at WC and 45,087
+instances, above the 40,000 cells named in section 10.5, and its worst path
+runs through the serial multiplier (``wtt_mul_serial``). It was 80 % through
+its first detailed-routing pass with 7,240 violations when the figures were
+collected. The servo was queued behind it and has not been laid out since
+the STEP change. Its layout on the earlier RTL met every check (+156.4 ps of
+setup slack at WC).
+
+The 2,000-exchange steady-state runs (``make steady-2000`` and
+``make steady-full-2000``) did not finish on the release RTL in the time
+available, and only their partial figures are reported (section 10.1).
+
+11.3 Failing Tests
+------------------
+
+Three exchange tests that passed before markers carried 8-bit numbers now
+fail and are listed in ``dv/known_issues.list``. ``unknown_seq`` damages a
+DELAY_RESP's number and expects it refused, while the slave matches a
+DELAY_RESP on its low eight bits only and never checks the upper byte
+against the FOLLOW_UP's number (section 11.7). ``xchg_late_delay_resp`` and
+``xchg_slave_step_during_arith``, which may meet the new STEP rule, have not
+been analysed, so a design fault behind them is not ruled out.
+
+Four more tests (``xchg_event_crossing_busy``, ``xchg_ready_slot_busy_arith``,
+``xchg_slot_claim_during_arith`` and ``xchg_timeout_while_ready``) failed
+because their stimuli injected numbers that differ from live ones only above
+bit 7. With numbers 64 to 126 ahead they pass alone (seeds 67, 64, 59 and 58),
+but they have not been through a CI run.
+
+``xchg_same_cycle_stamp_followup`` fails and is listed in
+``dv/known_issues.list``, because the ports cannot bring a SYNC's receive
+stamp and its FOLLOW_UP into one cycle. The exchange-table proof and the
+protocol models cover that case.
+
+11.4 Link and Protocol Limits
+-----------------------------
+
+A message header needs an IDLE word directly followed by another fill word
+(Interface Specification, section 8.1). A user stream whose frames are
+separated by single IDLE words therefore holds every message, and the SYNCs
+behind it, for as long as it lasts. ``marker_behind_frame``,
+``master_step_frame`` and ``xchg_master_step_followup_late`` ran with single
+IDLE gaps before the marker check and now run with two.
+
+A user word that starts with K28.5 D21.4 but is not IDLE, sent right after
+the IDLE word that takes a message header, is replaced by the info word.
+The header's slot is decided before the second half of the next word is
+seen (Interface Specification, section 8.1).
+
+A user ordered set with variable data characters that is damaged into a
+marker passes the check with probability 2^-8, and errors in two or more
+characters of one word can pass it. Both are stated as residual rates in the
+Interface Specification, section 11.5.
+
+A DELAY_REQ held after its entry was freed can pair two markers in one
+record if a SYNC number repeats within about one round trip. The operating
+conditions of the Interface Specification, section 11.2, exclude that case,
+and no test or proof covers it. A held DELAY_REQ n taken while a new entry n
+holds t2 is proved to count as that entry's own (``one_request`` and
+``held_request``), but no test of the two-node bench reaches the case.
+
+11.5 Phase Lock at the Longest Interval
+---------------------------------------
+
+Phase lock within 300 exchanges is specified up to S = 2^23. At S = 2^24 the
+loop model found one start of 561 (+12.5 ppm) that stepped again and again
+without PHASE_LOCK within 330 records, and about half of its runs take a
+second step in PHASE. The servo unit bench at the spacing of S = 2^24 locked
+from +20, -20 and +0.3 ppm within the loop-model bound. Phase lock at
+S = 2^24 has not run on the two-node bench.
+
+11.6 Verification Method
+------------------------
+
+M01 and M02 are waived in ``dv/mutants/waivers.tsv``. M01 shows only with an
+rx_clk at a third of its rate, which lies outside the clock table, and its
+depth-46 counterexample was not reproduced (a bounded run passed depth 42
+and was stopped). The drop branch of M02 cannot change what is resent.
+
+M27 is proved equivalent on the master with the registered role of the
+exchange engine (``formal/wtt_xchg_master_env.sv``), because the proof on the
+whole engine did not finish within the 3,600 s row limit. Reset-value
+mutants are proved equivalent with a Yosys miter and ABC's ``dprove``
+instead of eqy or mcy, because the partitioned check of eqy fails on the
+partition of the mutated flop.
+
+The schema bench with ``+MUTANT=0`` is checked only by its tests passing,
+not by comparing its logs with those of the product bench.
+
+The handshake restart after a reset of one side is argued and not checked,
+because metastability is modeled neither in simulation nor in the handshake
+proof.
+
+The rule that no link_down is counted before the first link-up is not
+checked in simulation. A framer flop can start from a random 1 that counts
+as a fall once its reset acts (section 1.6), so ``regs_read_clear`` clears
+the counters after link-up.
+
+Several tests read state inside the core (the time base value, exchange
+records, servo status and the active calibration) besides the ports and
+registers.
+
+The message model ran past its five-minute limit on a loaded machine
+(section 10.6) and has not been timed on an unloaded machine since its
+extension check was added.
+
+11.7 Phase-Loop Range and DELAY_RESP Matching
+---------------------------------------------
+
+A DELAY_RESP is matched on the low eight bits of its number only. Nothing in
+hardware enforces the operating condition that XCHG_TIMEOUT stays below
+2^(S+6) cycles (Interface Specification, section 11.2).
+
+A disturbance below STEP_THRESH in PHASE (a master step of a few hundred ps
+to 16 ns at S = 2^14 and N = 2^14) asks the oscillator for more than the
+fine-phase range of the DDMTD. The records then turn coarse, the word stops
+moving and the servo recovers only through HOLDOVER or FREQ. No test covers
+this case.
+
+At S = 2^14 and N = 2^14 the margin at the first PHASE entry is small. The
+natural entries of the loop model reach 99 ps, while a forced entry of
+62.5 ps already fails in some runs, and at S = 2^20 the limit is about
+4 ns. A forced entry above the limit ends in HOLDOVER or FREQ in the loop
+model, so ``make loop-sweep`` fails and is listed in
+``dv/known_issues.list``.
+
+STEP steps the time base on every valid record outside PHASE_THRESH
+(31.25 ps), so software sees a small step at every relock after HOLDOVER.
