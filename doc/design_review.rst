@@ -13,8 +13,9 @@ mid-operation, and its budgets were recomputed. Only faults that could be
 shown with a failing case were reported. The plan was fixed for each
 finding (DR-1 to DR-10). A second review of the fixed plan found five more
 cases (SR-1 to SR-5), and their rules are part of the Interface
-Specification. The later change to marker protection was reviewed in the
-same way (section 4).
+Specification. The later changes to marker protection (section 4) and to
+the phase loop with the 16-bit DELAY_RESP check (section 5) were reviewed in
+the same way.
 
 2 Findings
 ==========
@@ -22,9 +23,9 @@ same way (section 4).
 The following table lists every finding with its failing case, its
 severity, the fix taken or the reason for none, and the test or run that
 covers it. Test names are those of the top-level suite. The unit benches
-run as make unit-arith, unit-ddmtd and unit-servo, and steady_state and
-lock_full_ratio run in CI beside the suite. A case marked "not covered" has
-no test yet.
+run as make unit-arith, unit-ddmtd and unit-servo, steady_state runs in the
+suite shortened to 200 exchanges, and lock_full_ratio runs beside the suite
+at N = 2^14 in make regress. A case marked "not covered" has no test yet.
 
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | ID           | Failing case                               | Severity | Fix                                    | Covered by                       |
@@ -171,12 +172,12 @@ design or are accepted as they are.
 |              | epoch as a new one, and the slave          |          | 11.2).                                 |                                  |
 |              | publishes an exchange that mixes the two.  |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
-| MC-2 Double  | Model checking: two bit errors in one      | Low      | None. The round-trip check discards    | xchg_marker_seq_double_error,    |
-| bit error in | character can change a SYNC's sequence     |          | the record when the sync interval      | listed as a known issue because  |
-| a marker     | number without a code or disparity error.  |          | exceeds the round trip, and otherwise  | the servo is not yet in PHASE    |
-|              | After a lost SYNC n, a corrupted SYNC n+1  |          | its offset of about half an interval   | when the mixed record arrives on |
-|              | read as n gives a record whose t1 and t2   |          | only counts toward step_run in PHASE.  | its seed. The model's corruption |
-|              | come from different SYNCs.                 |          | The risk is stated in the Interface    | variant shows the case.          |
+| MC-2 Double  | Model checking: two bit errors in one      | Low      | None. The round-trip check discards    | xchg_marker_seq_double_error and |
+| bit error in | character can change a SYNC's sequence     |          | the record when the sync interval      | xchg_marker_seq_double_error_s17 |
+| a marker     | number without a code or disparity error.  |          | exceeds the round trip, and otherwise  | in the suite. The model's        |
+|              | After a lost SYNC n, a corrupted SYNC n+1  |          | its offset of about half an interval   | corruption variant shows the     |
+|              | read as n gives a record whose t1 and t2   |          | only counts toward step_run in PHASE.  | case.                            |
+|              | come from different SYNCs.                 |          | The risk is stated in the Interface    |                                  |
 |              |                                            |          | Specification, section 11.5.           |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 
@@ -248,3 +249,65 @@ word's type character are sampled before the receive event's fixed latency
 (E + 6) in both lanes. At S = 14 on 10 km the exchange timeout must lie
 between about 100 us and 2^20 cycles, and the default of 2^19 cycles does.
 The 2^8 marker numbers last 7.9 ms at S = 14.
+
+5 Phase-Loop Bound and DELAY_RESP Check Review
+==============================================
+
+The bound on the phase loop and the 16-bit DELAY_RESP check were reviewed by
+one reviewer who had no part in them. The input was the requirements, the
+new servo and marker protection text of the architecture, and the DDMTD,
+merger, exchange and servo sections of the Interface Specification. Faults
+were sought in ordinary operation, at limits and mode changes, and against
+the budgets. The following table lists the two faults found in the first
+draft of the bound, and the check, in which no fault was found.
+
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| ID           | Failing case                               | Severity | Fix                                    | Covered by                       |
++==============+============================================+==========+========================================+==================================+
+| SB-1         | Lock from +20 ppm at S = 14 with 0.3 ppm   | High     | While the phase term is held at the    | make loop-sweep with residual    |
+| Integrator   | of frequency error left at PHASE entry,    |          | bound, the integrator follows the      | frequency error and entry        |
+| frozen at    | which happens in about one lock in ten     |          | frequency error measured by the DDMTD. | offsets of both signs at         |
+| the bound    | with 0.36 ppm of noise per frequency       |          | PHASE is entered without a step only   | S = 14 to 23, and                |
+|              | update. The entry step leaves about 35 ps, |          | below ENTRY_THRESH, which is tighter   | lock_full_ratio at               |
+|              | growing by 9.2 ps per interval. By the     |          | than FREQ_THRESH. The Interface        | S = 14 and 17.                   |
+|              | second record the output sits at a bound   |          | Specification, section 13.10, states   |                                  |
+|              | of 0.2 ppm and the integrator stops        |          | the budget of entry error plus bound   |                                  |
+|              | charging, so the node still runs 0.1 ppm   |          | plus overshoot inside the fine-phase   |                                  |
+|              | off and the offset grows for about         |          | range.                                 |                                  |
+|              | 530 records until it steps. Phase lock     |          |                                        |                                  |
+|              | misses 300 exchanges, and a relock steps   |          |                                        |                                  |
+|              | the time base. A bound above the residual  |          |                                        |                                  |
+|              | instead lets entries of the other sign     |          |                                        |                                  |
+|              | leave the fine-phase range (in the loop    |          |                                        |                                  |
+|              | model, forced entries above 62.5 ps at     |          |                                        |                                  |
+|              | S = 14 already fail), so no single bound   |          |                                        |                                  |
+|              | serves both.                               |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| SB-2 Chain:  | A master, node A and node B run at S = 14  | High     | The frequency aid of SB-1, so the      | master_freq_change at +0.5 and   |
+| bound taken  | with a 0.2 ppm bound. A relinks after 60 s |          | bound limits the difference that the   | -0.5 ppm, and master_step_bound  |
+| from the     | of holdover, 0.5 ppm and 30 us off, and    |          | DDMTD sees against the present clock   | at +/-100 ps, +/-2 ns and just   |
+| node's own   | its frequency loop moves its clock by      |          | of the upstream node.                  | below and above STEP_THRESH, all |
+| integrator   | 0.5 ppm within five updates. The output of |          |                                        | at N = 2^14.                     |
+|              | B sits at its bound with the integrator    |          |                                        |                                  |
+|              | frozen, so B runs 0.3 ppm slow. After the  |          |                                        |                                  |
+|              | 30 us step of A, B steps, reloads its      |          |                                        |                                  |
+|              | integrator from the DAC word and again     |          |                                        |                                  |
+|              | slides for about 550 records before a      |          |                                        |                                  |
+|              | second step of 1.7 ns, which the node      |          |                                        |                                  |
+|              | below B also takes as a step. Every node   |          |                                        |                                  |
+|              | below is out of lock for about             |          |                                        |                                  |
+|              | 550 records.                               |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+| 16-bit       | A DELAY_RESP damaged above bit 7 or        | No fault | The slave completes an entry only when | unknown_seq,                     |
+| DELAY_RESP   | extended by the master to the wrong        |          | the 16-bit number of the DELAY_RESP    | marker_resp_extension and        |
+| check        | number, or an XCHG_TIMEOUT above 2^6 sync  |          | equals that of the FOLLOW_UP, and the  | xchg_timeout_limit.              |
+|              | intervals that lets 8-bit numbers repeat   |          | hardware enforces the timeout limit    |                                  |
+|              | within the life of one entry. The review   |          | (Interface Specification, section      |                                  |
+|              | worked through a DELAY_REQ taken from a    |          | 11.3).                                 |                                  |
+|              | SYNC with the same low byte, which the     |          |                                        |                                  |
+|              | master extends to the number of that SYNC, |          |                                        |                                  |
+|              | also with a lost FOLLOW_UP, with the       |          |                                        |                                  |
+|              | DELAY_RESP first and across the 16-bit     |          |                                        |                                  |
+|              | wrap, and found no fault in the check.     |          |                                        |                                  |
++--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
+
