@@ -575,9 +575,9 @@ single seeds and were measured while layout runs loaded the machine.
 Frequency lock is counted from the slave port's link-up, and phase lock from
 frequency lock. ``lock_long_interval`` reaches FREQ_LOCK at S = 2^24 before
 the master has sent a SYNC, and then locks its phase at S = 2^15, because
-phase lock at S = 2^24 takes hours of simulation on this bench. The servo
-unit bench row feeds the servo records at the spacing of S = 2^24. It ran on
-commit c760692, whose servo RTL is the same as that of commit 05b35a8.
+phase lock at S = 2^24 takes hours of simulation on this bench. On the servo
+unit bench the records reach the servo at the spacing of S = 2^24. That run
+used commit c760692, whose servo RTL is the same as that of commit 05b35a8.
 
 Steady-state figures are the mean, the RMS about the mean and the worst
 offset against true time (section 2.2). The 200-exchange figure is the
