@@ -1072,7 +1072,12 @@ The following operating conditions apply to every link:
 
 The reset value of XCHG_TIMEOUT (2^19 cycles) meets the second condition at
 every legal S. It is half the limit at S = 14 and further below it at larger
-S, which covers any clock offset within the tolerance of the link.
+S, which covers any clock offset within the tolerance of the link. The slave
+also bounds the timeout it applies (section 11.4) to 60 sync intervals at
+S = 14, which is below 2^6 intervals at every legal S. A setting that breaks
+the second condition is therefore still safe for the table, and together
+with the 16-bit check of section 11.3 no exchange is completed from pieces
+of two exchanges.
 
 11.3 Slave Port
 ---------------
@@ -1086,9 +1091,17 @@ Every arrival is matched on the low eight bits of its sequence number, also
 a FOLLOW_UP or DELAY_RESP that carries all 16. In this section n stands for
 those eight bits, and two numbers are equal when their low eight bits are.
 Number a is newer than b when (a[7:0] - b[7:0]) modulo 2^8 lies in 1 to
-127, so equal numbers are not newer. An entry keeps the 16-bit number of
-the FOLLOW_UP it stores as t1, and the record carries that number. The
-DELAY_REQ carries the SYNC's eight bits with the upper eight bits zero.
+127, so equal numbers are not newer. The DELAY_REQ carries the SYNC's
+eight bits with the upper eight bits zero.
+
+The FOLLOW_UP and the DELAY_RESP of one entry must in addition agree on all
+16 bits. An entry opened by a SYNC stamp holds the stamp's eight bits with
+the upper eight bits zero. The entry takes the 16-bit number of the first of
+its FOLLOW_UP and DELAY_RESP that it stores and keeps it, and the other one
+is stored only when its 16-bit number equals the kept number. When the
+DELAY_RESP is stored first, a FOLLOW_UP that disagrees is dropped and the
+entry keeps the DELAY_RESP as t4. The record carries the kept number, which
+is then the FOLLOW_UP's.
 
 An entry is opened by whichever of the SYNC's receive stamp and its
 FOLLOW_UP arrives first, because the FOLLOW_UP can overtake the merger. A
@@ -1097,25 +1110,36 @@ and counted as freed, and opens nothing. Every other arrival is handled by
 the state of slot seq[1:0] as given in the following table. A ready entry
 (section 11.4) is frozen, so no arrival changes it.
 
-==========  =================================  ======================================================
-Arrival n   Slot state                         Outcome
-==========  =================================  ======================================================
-SYNC stamp  free                               Open with t2, DELAY_REQ n wanted
-SYNC stamp  holds n without t2                 Store t2, DELAY_REQ n wanted
-SYNC stamp  holds n with t2                    Drop (unknown_seq)
-SYNC stamp  holds an older number, not ready   Free it (slot_reuse), open with t2, DELAY_REQ n wanted
-SYNC stamp  holds a newer number, or is ready  Drop (unknown_seq), no DELAY_REQ
-FOLLOW_UP   free                               Open with t1
-FOLLOW_UP   holds n without t1                 Store t1
-FOLLOW_UP   holds n with t1                    Drop (unknown_seq)
-FOLLOW_UP   holds an older number, not ready   Free it (slot_reuse), open with t1
-FOLLOW_UP   holds a newer number, or is ready  Drop (unknown_seq)
-DELAY_RESP  holds n with t3 and without t4     Store t4
-DELAY_RESP  any other state                    Drop (unknown_seq)
-==========  =================================  ======================================================
+==========  ================================================  ======================================================
+Arrival n   Slot state                                        Outcome
+==========  ================================================  ======================================================
+SYNC stamp  free                                              Open with t2, DELAY_REQ n wanted
+SYNC stamp  holds n without t2                                Store t2, DELAY_REQ n wanted
+SYNC stamp  holds n with t2                                   Drop (unknown_seq)
+SYNC stamp  holds an older number, not ready                  Free it (slot_reuse), open with t2, DELAY_REQ n wanted
+SYNC stamp  holds a newer number, or is ready                 Drop (unknown_seq), no DELAY_REQ
+FOLLOW_UP   free                                              Open with t1
+FOLLOW_UP   holds n without t1 or t4                          Store t1, keep its 16-bit number
+FOLLOW_UP   holds n without t1, t4 of the same 16-bit number  Store t1
+FOLLOW_UP   holds n without t1, t4 of another 16-bit number   Drop (unknown_seq)
+FOLLOW_UP   holds n with t1                                   Drop (unknown_seq)
+FOLLOW_UP   holds an older number, not ready                  Free it (slot_reuse), open with t1
+FOLLOW_UP   holds a newer number, or is ready                 Drop (unknown_seq)
+DELAY_RESP  holds n with t3, without t1 or t4                 Store t4, keep its 16-bit number
+DELAY_RESP  holds n with t3 and t1 of the same 16-bit number  Store t4
+            and without t4
+DELAY_RESP  holds n with t3 and t1 of another 16-bit number   Drop (unknown_seq)
+            and without t4
+DELAY_RESP  any other state                                   Drop (unknown_seq)
+==========  ================================================  ======================================================
 
 A DELAY_RESP that arrives after its entry timed out, or before t3, is
-therefore dropped and counted as unknown_seq and never opens an entry.
+therefore dropped and counted as unknown_seq and never opens an entry. A
+dropped FOLLOW_UP or DELAY_RESP of another 16-bit number leaves its entry
+unchanged, so the entry completes only if the matching word still arrives,
+and is otherwise freed by its timeout. This refuses a DELAY_RESP whose
+number was damaged above bit 7, and one that the master extended to a
+later SYNC with the same low eight bits (section 11.2).
 
 DELAY_REQs are presented one at a time, for the lowest slot among the
 entries that want one, in the cycle after the SYNC stamp at the earliest.
@@ -1147,9 +1171,10 @@ this order, each seeing the result of those before:
 
 #. flush on a local step, a slave link loss or a role change: every
    entry, ready ones included, is freed and counted (freed),
-#. timeout: an entry that is not ready and was opened XCHG_TIMEOUT cycles
-   ago (the value when it was opened, at least 1) is freed and counted
-   (timeout), while a ready entry never times out,
+#. timeout: an entry that is not ready and was opened T cycles ago is
+   freed and counted (timeout), while a ready entry never times out. T is
+   XCHG_TIMEOUT in the cycle of the open, taken as 1 when it is 0 and as
+   983,040 (0xF0000) when it is larger than 983,040,
 #. dispatch: when the arithmetic is idle and there was no flush, the
    oldest ready entry is copied into the arithmetic and freed, and the
    inputs of the same cycle see the slot free,
