@@ -42,12 +42,16 @@ module wtt_xchg_slave
 
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotWidth = $clog2(Slots);
-  localparam int unsigned TimerWidth = 32;
+  localparam int unsigned TimerWidth = 20;
+
+  // 60 sync intervals at S = 14, so the 8-bit age judgement holds at any
+  // XCHG_TIMEOUT setting and any legal S
+  localparam logic [TimerWidth-1:0] TimeoutLimit = 20'hF0000;
 
   typedef struct packed {
     logic     valid;
     logic     ready;       // complete, waiting for the arithmetic
-    wtt_seq_t seq;         // high byte from the FOLLOW_UP
+    wtt_seq_t seq;         // high byte from the first message stored
     logic     has_t1;
     logic     has_t2;
     logic     req_wanted;  // DELAY_REQ not yet presented
@@ -219,6 +223,7 @@ module wtt_xchg_slave
   logic [Slots-1:0] sync_newer;
   logic [Slots-1:0] msg_newer;
   logic             msg_newer_than_stamp;
+  logic [Slots-1:0] msg_seq_same;
   logic [Slots-1:0] expired;
 
   assign msg_newer_than_stamp = seq_newer(marker_seq(framer_slave_msg.seq), merger_slave_stamp.seq);
@@ -227,6 +232,7 @@ module wtt_xchg_slave
     assign expired[k]    = timer_q[k][TimerWidth-1:1] == '0;
     assign sync_newer[k] = seq_newer(merger_slave_stamp.seq, marker_seq(slot_seq[k]));
     assign msg_newer[k]  = seq_newer(marker_seq(framer_slave_msg.seq), marker_seq(slot_seq[k]));
+    assign msg_seq_same[k] = slot_seq[k] == framer_slave_msg.seq;
   end
 
   // ===========================================================================
@@ -368,7 +374,7 @@ module wtt_xchg_slave
                 entry.seq
             ) == marker_seq(
                 framer_slave_msg.seq
-            )) && !entry.has_t1) begin
+            )) && !entry.has_t1 && (!entry.has_t4 || msg_seq_same[k])) begin
           entry.seq    = framer_slave_msg.seq;
           entry.has_t1 = 1'b1;
           write1[k]    = 1'b1;
@@ -382,13 +388,14 @@ module wtt_xchg_slave
         end
       end
 
-      // DELAY_RESP
+      // DELAY_RESP, on all 16 bits once the FOLLOW_UP is in
       if (resp_event && (msg_slot == SlotWidth'(k))) begin
         if (entry.valid && (marker_seq(
                 entry.seq
             ) == marker_seq(
                 framer_slave_msg.seq
-            )) && entry.has_t3 && !entry.has_t4) begin
+            )) && entry.has_t3 && !entry.has_t4 && (!entry.has_t1 || msg_seq_same[k])) begin
+          entry.seq    = framer_slave_msg.seq;
           entry.has_t4 = 1'b1;
           write4[k]    = 1'b1;
         end else begin
@@ -504,6 +511,13 @@ module wtt_xchg_slave
     end
   end
 
+  logic                  timeout_over;
+  logic [TimerWidth-1:0] timeout_load;
+
+  assign timeout_over = (regs_slave_timeout[31:TimerWidth] != '0) ||
+                        (regs_slave_timeout[TimerWidth-1:16] == '1);
+  assign timeout_load = timeout_over ? TimeoutLimit : regs_slave_timeout[TimerWidth-1:0];
+
   for (genvar k = 0; k < Slots; k++) begin : g_timer
     logic counting;
 
@@ -511,7 +525,7 @@ module wtt_xchg_slave
 
     always_ff @(posedge clk) begin
       if (opened[k]) begin
-        timer_q[k] <= regs_slave_timeout;
+        timer_q[k] <= timeout_load;
       end else if (timer_clear_q) begin
         timer_q[k] <= '0;
       end else if (counting) begin
