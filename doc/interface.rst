@@ -1422,22 +1422,28 @@ The following table gives every transition.
 |                   |                               |              | again                         |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Valid record, not large       | PHASE        | Phase loop step, large and    |
-|                   |                               |              | missed cleared, lock counting |
+|                   |                               |              | missed cleared, lock          |
+|                   |                               |              | counting, recovery flag clear |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| PHASE             | Frequency update, bound flag  | PHASE        | Aid step, frequency unlock    |
-|                   | set                           |              | counting                      |
+| PHASE             | Frequency update, recovery    | PHASE        | Recovery step, frequency      |
+|                   | flag set                      |              | unlock counting               |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| PHASE             | Frequency update, bound flag  | PHASE        | Frequency unlock counting     |
+| PHASE             | Frequency update, recovery    | PHASE        | Aid step, frequency unlock    |
+|                   | flag clear, bound flag set    |              | counting                      |
++-------------------+-------------------------------+--------------+-------------------------------+
+| PHASE             | Frequency update, both flags  | PHASE        | Frequency unlock counting     |
 |                   | clear                         |              |                               |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Valid record, large           | PHASE        | large counts, integrator and  |
-|                   |                               |              | word hold, missed cleared     |
+|                   |                               |              | word hold, missed cleared,    |
+|                   |                               |              | recovery flag clear           |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | large reaches step_run        | STEP         | Step request by -offset,      |
 |                   |                               |              | PHASE_LOCK cleared, counters  |
 |                   |                               |              | clear                         |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| PHASE             | Coarse record                 | PHASE        | missed counts                 |
+| PHASE             | Coarse record                 | PHASE        | missed counts, recovery flag  |
+|                   |                               |              | set                           |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Missed exchange (timer)       | PHASE        | missed counts                 |
 +-------------------+-------------------------------+--------------+-------------------------------+
@@ -1557,6 +1563,16 @@ runs only while the term is held, so it adds no frequency noise in steady
 state. In PHASE, abs(W - I) <= B after every step, except where W is
 clamped to a rail.
 
+A coarse record in PHASE sets the recovery flag, and the next valid
+record clears it. While it is set, every frequency update in PHASE makes a
+recovery step instead of an aid step: the frequency loop step of FREQ
+(e = y, FREQ_KP and FREQ_KI), which also clears the bound flag. A coarse
+record means that the clocks have drifted beyond the fine-phase range, for
+example through the aid's noise at the bound or a master frequency change
+larger than BOUND_FREQ, and the recovery step brings the local clock back
+to the recovered clock's frequency so that records turn fine again before
+MISSED_RUN is reached.
+
 Other changes of I and W are listed in the following table.
 
 =========================  ========================================  ========
@@ -1564,14 +1580,15 @@ Event                      Effect                                    dac_load
 =========================  ========================================  ========
 rst_n                      I = W = 0x80000 x 2^16, dac_word 0x80000  no
 Entering HOLDOVER          W := I, dac_word = I[35:16]               yes
-Entering PHASE from STEP   I := W, word unchanged, bound flag clear  no
+Entering PHASE from STEP   I := W, word unchanged, both flags clear  no
 Entering FREQ by unlock    I := W, word unchanged                    no
 SERVO_EN low, every cycle  I := W := DAC_MANUAL x 2^16               see 13.8
 =========================  ========================================  ========
 
 STATUS.rail_high is set while ``dac_word`` is 0xFFFFF and STATUS.rail_low
 while it is 0, in every state and mode. INTEGRATOR reads I[35:4].
-SERVO_STATE.at_bound shows the bound flag, which is clear outside PHASE.
+SERVO_STATE.at_bound shows the bound flag. Both flags are clear outside
+PHASE.
 
 13.6 Missed Exchanges
 ---------------------
@@ -1634,9 +1651,12 @@ The reset values of the servo registers lock the reference oscillator
 (50 ppm per 2^19 codes, 104.8576 units of 2^-40 per code) at the
 default interval S = 17 within the lock targets. The following table lists
 them. For another interval, software lowers both phase-loop shifts by
-17 - S (raising them when S is above 17). PHASE_BOUND, BOUND_FREQ,
-ENTRY_THRESH and STEP_THRESH serve every S. BOUND_FREQ is PHASE_BOUND
-times the oscillator gain, so it changes with the oscillator.
+17 - S (raising them when S is above 17). The reset STEP_THRESH is the
+value for S = 14, and software multiplies it by 2^(S-14) for a longer
+interval (3 ns x 2^(S-14)), because the bound removes that much more per
+record. PHASE_BOUND, BOUND_FREQ and ENTRY_THRESH serve every S.
+BOUND_FREQ is PHASE_BOUND times the oscillator gain, so it changes with
+the oscillator.
 
 ==============  ===================  ====================================
 Register        Reset                Meaning
@@ -1694,11 +1714,14 @@ change inside BOUND_FREQ, or a relock of an upstream node, because the aid
 measures against the recovered clock's present frequency.
 
 At the bound the offset moves by BOUND_FREQ x 2^(S-40) x 1.875 ns per
-record, 12.0 ps at S = 14 with the reset value. STEP_THRESH is set so that
-an offset just below it is removed within the phase-lock budget at S = 14
-(250 records for 3 ns, then phase_lock_run records inside PHASE_THRESH),
-and larger offsets are stepped. At longer intervals the bound removes
-more per record.
+record, 12.0 ps at S = 14 with the reset value. STEP_THRESH scales with
+2^S (section 13.9), so an offset just below it takes the same number of
+records at every S: about 190 records at the bound down to the offset at
+which the phase term leaves the bound (686 ps at S = 14), the linear tail
+of the PI loop, and phase_lock_run records inside PHASE_THRESH. Larger
+offsets are stepped. A frequency error left at entry that moves the
+offset outward can carry an entry just below STEP_THRESH past it, and the
+servo then steps once in PHASE.
 
 Phase lock within 300 exchanges is specified for the reset values of
 PHASE_KP and PHASE_KI with the shifts of section 13.9, for every S from 14
@@ -1708,12 +1731,7 @@ S = 14 over 10 km, where a record reaches the servo three to four
 intervals after its SYNC, leave little stability margin. Smaller gains
 slow the lock.
 
-At long intervals the frequency error left at the transfer moves the
-offset by that error times the interval, so an error above about 0.1 ppm
-at S = 24 drives the offset past STEP_THRESH before the integrator has
-removed it, and the servo steps again after step_run large records.
-Software that needs the lock time must use S of 23 or less. SYNC_CFG
-still accepts 24.
+Phase lock is specified for S of 23 or less. SYNC_CFG still accepts 24.
 
 14 PPS and Events
 =================
