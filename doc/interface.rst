@@ -1072,7 +1072,12 @@ The following operating conditions apply to every link:
 
 The reset value of XCHG_TIMEOUT (2^19 cycles) meets the second condition at
 every legal S. It is half the limit at S = 14 and further below it at larger
-S, which covers any clock offset within the tolerance of the link.
+S, which covers any clock offset within the tolerance of the link. The slave
+also bounds the timeout it applies (section 11.4) to 60 sync intervals at
+S = 14, which is below 2^6 intervals at every legal S. A setting that breaks
+the second condition is therefore still safe for the table, and together
+with the 16-bit check of section 11.3 no exchange is completed from pieces
+of two exchanges.
 
 11.3 Slave Port
 ---------------
@@ -1086,9 +1091,17 @@ Every arrival is matched on the low eight bits of its sequence number, also
 a FOLLOW_UP or DELAY_RESP that carries all 16. In this section n stands for
 those eight bits, and two numbers are equal when their low eight bits are.
 Number a is newer than b when (a[7:0] - b[7:0]) modulo 2^8 lies in 1 to
-127, so equal numbers are not newer. An entry keeps the 16-bit number of
-the FOLLOW_UP it stores as t1, and the record carries that number. The
-DELAY_REQ carries the SYNC's eight bits with the upper eight bits zero.
+127, so equal numbers are not newer. The DELAY_REQ carries the SYNC's
+eight bits with the upper eight bits zero.
+
+The FOLLOW_UP and the DELAY_RESP of one entry must in addition agree on all
+16 bits. An entry opened by a SYNC stamp holds the stamp's eight bits with
+the upper eight bits zero. The entry takes the 16-bit number of the first of
+its FOLLOW_UP and DELAY_RESP that it stores and keeps it, and the other one
+is stored only when its 16-bit number equals the kept number. When the
+DELAY_RESP is stored first, a FOLLOW_UP that disagrees is dropped and the
+entry keeps the DELAY_RESP as t4. The record carries the kept number, which
+is then the FOLLOW_UP's.
 
 An entry is opened by whichever of the SYNC's receive stamp and its
 FOLLOW_UP arrives first, because the FOLLOW_UP can overtake the merger. A
@@ -1097,25 +1110,36 @@ and counted as freed, and opens nothing. Every other arrival is handled by
 the state of slot seq[1:0] as given in the following table. A ready entry
 (section 11.4) is frozen, so no arrival changes it.
 
-==========  =================================  ======================================================
-Arrival n   Slot state                         Outcome
-==========  =================================  ======================================================
-SYNC stamp  free                               Open with t2, DELAY_REQ n wanted
-SYNC stamp  holds n without t2                 Store t2, DELAY_REQ n wanted
-SYNC stamp  holds n with t2                    Drop (unknown_seq)
-SYNC stamp  holds an older number, not ready   Free it (slot_reuse), open with t2, DELAY_REQ n wanted
-SYNC stamp  holds a newer number, or is ready  Drop (unknown_seq), no DELAY_REQ
-FOLLOW_UP   free                               Open with t1
-FOLLOW_UP   holds n without t1                 Store t1
-FOLLOW_UP   holds n with t1                    Drop (unknown_seq)
-FOLLOW_UP   holds an older number, not ready   Free it (slot_reuse), open with t1
-FOLLOW_UP   holds a newer number, or is ready  Drop (unknown_seq)
-DELAY_RESP  holds n with t3 and without t4     Store t4
-DELAY_RESP  any other state                    Drop (unknown_seq)
-==========  =================================  ======================================================
+==========  ================================================  ======================================================
+Arrival n   Slot state                                        Outcome
+==========  ================================================  ======================================================
+SYNC stamp  free                                              Open with t2, DELAY_REQ n wanted
+SYNC stamp  holds n without t2                                Store t2, DELAY_REQ n wanted
+SYNC stamp  holds n with t2                                   Drop (unknown_seq)
+SYNC stamp  holds an older number, not ready                  Free it (slot_reuse), open with t2, DELAY_REQ n wanted
+SYNC stamp  holds a newer number, or is ready                 Drop (unknown_seq), no DELAY_REQ
+FOLLOW_UP   free                                              Open with t1
+FOLLOW_UP   holds n without t1 or t4                          Store t1, keep its 16-bit number
+FOLLOW_UP   holds n without t1, t4 of the same 16-bit number  Store t1
+FOLLOW_UP   holds n without t1, t4 of another 16-bit number   Drop (unknown_seq)
+FOLLOW_UP   holds n with t1                                   Drop (unknown_seq)
+FOLLOW_UP   holds an older number, not ready                  Free it (slot_reuse), open with t1
+FOLLOW_UP   holds a newer number, or is ready                 Drop (unknown_seq)
+DELAY_RESP  holds n with t3, without t1 or t4                 Store t4, keep its 16-bit number
+DELAY_RESP  holds n with t3 and t1 of the same 16-bit number  Store t4
+            and without t4
+DELAY_RESP  holds n with t3 and t1 of another 16-bit number   Drop (unknown_seq)
+            and without t4
+DELAY_RESP  any other state                                   Drop (unknown_seq)
+==========  ================================================  ======================================================
 
 A DELAY_RESP that arrives after its entry timed out, or before t3, is
-therefore dropped and counted as unknown_seq and never opens an entry.
+therefore dropped and counted as unknown_seq and never opens an entry. A
+dropped FOLLOW_UP or DELAY_RESP of another 16-bit number leaves its entry
+unchanged, so the entry completes only if the matching word still arrives,
+and is otherwise freed by its timeout. This refuses a DELAY_RESP whose
+number was damaged above bit 7, and one that the master extended to a
+later SYNC with the same low eight bits (section 11.2).
 
 DELAY_REQs are presented one at a time, for the lowest slot among the
 entries that want one, in the cycle after the SYNC stamp at the earliest.
@@ -1147,9 +1171,10 @@ this order, each seeing the result of those before:
 
 #. flush on a local step, a slave link loss or a role change: every
    entry, ready ones included, is freed and counted (freed),
-#. timeout: an entry that is not ready and was opened XCHG_TIMEOUT cycles
-   ago (the value when it was opened, at least 1) is freed and counted
-   (timeout), while a ready entry never times out,
+#. timeout: an entry that is not ready and was opened T cycles ago is
+   freed and counted (timeout), while a ready entry never times out. T is
+   XCHG_TIMEOUT in the cycle of the open, taken as 1 when it is 0 and as
+   983,040 (0xF0000) when it is larger than 983,040,
 #. dispatch: when the arithmetic is idle and there was no flush, the
    oldest ready entry is copied into the arithmetic and freed, and the
    inputs of the same cycle see the slot free,
@@ -1397,22 +1422,28 @@ The following table gives every transition.
 |                   |                               |              | again                         |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Valid record, not large       | PHASE        | Phase loop step, large and    |
-|                   |                               |              | missed cleared, lock counting |
+|                   |                               |              | missed cleared, lock          |
+|                   |                               |              | counting, recovery flag clear |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| PHASE             | Frequency update, bound flag  | PHASE        | Aid step, frequency unlock    |
-|                   | set                           |              | counting                      |
+| PHASE             | Frequency update, recovery    | PHASE        | Recovery step, frequency      |
+|                   | flag set                      |              | unlock counting               |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| PHASE             | Frequency update, bound flag  | PHASE        | Frequency unlock counting     |
+| PHASE             | Frequency update, recovery    | PHASE        | Aid step, frequency unlock    |
+|                   | flag clear, bound flag set    |              | counting                      |
++-------------------+-------------------------------+--------------+-------------------------------+
+| PHASE             | Frequency update, both flags  | PHASE        | Frequency unlock counting     |
 |                   | clear                         |              |                               |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Valid record, large           | PHASE        | large counts, integrator and  |
-|                   |                               |              | word hold, missed cleared     |
+|                   |                               |              | word hold, missed cleared,    |
+|                   |                               |              | recovery flag clear           |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | large reaches step_run        | STEP         | Step request by -offset,      |
 |                   |                               |              | PHASE_LOCK cleared, counters  |
 |                   |                               |              | clear                         |
 +-------------------+-------------------------------+--------------+-------------------------------+
-| PHASE             | Coarse record                 | PHASE        | missed counts                 |
+| PHASE             | Coarse record                 | PHASE        | missed counts, recovery flag  |
+|                   |                               |              | set                           |
 +-------------------+-------------------------------+--------------+-------------------------------+
 | PHASE             | Missed exchange (timer)       | PHASE        | missed counts                 |
 +-------------------+-------------------------------+--------------+-------------------------------+
@@ -1532,6 +1563,16 @@ runs only while the term is held, so it adds no frequency noise in steady
 state. In PHASE, abs(W - I) <= B after every step, except where W is
 clamped to a rail.
 
+A coarse record in PHASE sets the recovery flag, and the next valid
+record clears it. While it is set, every frequency update in PHASE makes a
+recovery step instead of an aid step: the frequency loop step of FREQ
+(e = y, FREQ_KP and FREQ_KI), which also clears the bound flag. A coarse
+record means that the clocks have drifted beyond the fine-phase range, for
+example through the aid's noise at the bound or a master frequency change
+larger than BOUND_FREQ, and the recovery step brings the local clock back
+to the recovered clock's frequency so that records turn fine again before
+MISSED_RUN is reached.
+
 Other changes of I and W are listed in the following table.
 
 =========================  ========================================  ========
@@ -1539,14 +1580,15 @@ Event                      Effect                                    dac_load
 =========================  ========================================  ========
 rst_n                      I = W = 0x80000 x 2^16, dac_word 0x80000  no
 Entering HOLDOVER          W := I, dac_word = I[35:16]               yes
-Entering PHASE from STEP   I := W, word unchanged, bound flag clear  no
+Entering PHASE from STEP   I := W, word unchanged, both flags clear  no
 Entering FREQ by unlock    I := W, word unchanged                    no
 SERVO_EN low, every cycle  I := W := DAC_MANUAL x 2^16               see 13.8
 =========================  ========================================  ========
 
 STATUS.rail_high is set while ``dac_word`` is 0xFFFFF and STATUS.rail_low
 while it is 0, in every state and mode. INTEGRATOR reads I[35:4].
-SERVO_STATE.at_bound shows the bound flag, which is clear outside PHASE.
+SERVO_STATE.at_bound shows the bound flag. Both flags are clear outside
+PHASE.
 
 13.6 Missed Exchanges
 ---------------------
@@ -1609,9 +1651,12 @@ The reset values of the servo registers lock the reference oscillator
 (50 ppm per 2^19 codes, 104.8576 units of 2^-40 per code) at the
 default interval S = 17 within the lock targets. The following table lists
 them. For another interval, software lowers both phase-loop shifts by
-17 - S (raising them when S is above 17). PHASE_BOUND, BOUND_FREQ,
-ENTRY_THRESH and STEP_THRESH serve every S. BOUND_FREQ is PHASE_BOUND
-times the oscillator gain, so it changes with the oscillator.
+17 - S (raising them when S is above 17). The reset STEP_THRESH is the
+value for S = 14, and software multiplies it by 2^(S-14) for a longer
+interval (3 ns x 2^(S-14)), because the bound removes that much more per
+record. PHASE_BOUND, BOUND_FREQ and ENTRY_THRESH serve every S.
+BOUND_FREQ is PHASE_BOUND times the oscillator gain, so it changes with
+the oscillator.
 
 ==============  ===================  ====================================
 Register        Reset                Meaning
@@ -1669,11 +1714,14 @@ change inside BOUND_FREQ, or a relock of an upstream node, because the aid
 measures against the recovered clock's present frequency.
 
 At the bound the offset moves by BOUND_FREQ x 2^(S-40) x 1.875 ns per
-record, 12.0 ps at S = 14 with the reset value. STEP_THRESH is set so that
-an offset just below it is removed within the phase-lock budget at S = 14
-(250 records for 3 ns, then phase_lock_run records inside PHASE_THRESH),
-and larger offsets are stepped. At longer intervals the bound removes
-more per record.
+record, 12.0 ps at S = 14 with the reset value. STEP_THRESH scales with
+2^S (section 13.9), so an offset just below it takes the same number of
+records at every S: about 190 records at the bound down to the offset at
+which the phase term leaves the bound (686 ps at S = 14), the linear tail
+of the PI loop, and phase_lock_run records inside PHASE_THRESH. Larger
+offsets are stepped. A frequency error left at entry that moves the
+offset outward can carry an entry just below STEP_THRESH past it, and the
+servo then steps once in PHASE.
 
 Phase lock within 300 exchanges is specified for the reset values of
 PHASE_KP and PHASE_KI with the shifts of section 13.9, for every S from 14
@@ -1683,12 +1731,7 @@ S = 14 over 10 km, where a record reaches the servo three to four
 intervals after its SYNC, leave little stability margin. Smaller gains
 slow the lock.
 
-At long intervals the frequency error left at the transfer moves the
-offset by that error times the interval, so an error above about 0.1 ppm
-at S = 24 drives the offset past STEP_THRESH before the integrator has
-removed it, and the servo steps again after step_run large records.
-Software that needs the lock time must use S of 23 or less. SYNC_CFG
-still accepts 24.
+Phase lock is specified for S of 23 or less. SYNC_CFG still accepts 24.
 
 14 PPS and Events
 =================
