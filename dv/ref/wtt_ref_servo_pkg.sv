@@ -51,6 +51,7 @@ package wtt_ref_servo_pkg;
     COV_BOUND_HELD,
     COV_BOUND_RELEASED,
     COV_AID_STEP,
+    COV_RECOVERY_STEP,
     COV_COUNT
   } cov_e;
 
@@ -78,6 +79,7 @@ package wtt_ref_servo_pkg;
     longint                          word;
     bit                              at_bound;
     bit                              bound_positive;
+    bit                              recovery;
     int unsigned                     freq_ok;
     int unsigned                     freq_bad;
     int unsigned                     phase_ok;
@@ -128,6 +130,7 @@ package wtt_ref_servo_pkg;
       word = integ;
       at_bound = 1'b0;
       bound_positive = 1'b0;
+      recovery = 1'b0;
       clear_counters();
       freq_error = '0;
       slave_prev = -1;
@@ -253,6 +256,13 @@ package wtt_ref_servo_pkg;
       cov[COV_AID_STEP]++;
     endfunction
 
+    // Frequency loop step in PHASE after a coarse record
+    function void recovery_step(logic signed [31:0] y);
+      at_bound = 1'b0;
+      pi_update(cfg.freq_kp, cfg.freq_ki, longint'(y));
+      cov[COV_RECOVERY_STEP]++;
+    endfunction
+
     function bit entry_allowed();
       return magnitude(longint'(freq_error)) < longint'(cfg.entry_thresh);
     endfunction
@@ -263,6 +273,7 @@ package wtt_ref_servo_pkg;
       freq_lock = 1'b0;
       phase_lock = 1'b0;
       at_bound = 1'b0;
+      recovery = 1'b0;
       clear_counters();
       word = integ;
       loads++;
@@ -289,6 +300,7 @@ package wtt_ref_servo_pkg;
       state = SERVO_PHASE;
       integ = word;
       at_bound = 1'b0;
+      recovery = 1'b0;
       timer_origin = cycle;
       timer_misses = 0;
     endfunction
@@ -331,6 +343,7 @@ package wtt_ref_servo_pkg;
         freq_lock = 1'b0;
         phase_lock = 1'b0;
         at_bound = 1'b0;
+        recovery = 1'b0;
         clear_counters();
         integ = longint'(dac_manual) <<< 16;
         word  = integ;
@@ -402,6 +415,7 @@ package wtt_ref_servo_pkg;
         phase_lock = 1'b0;
         state = SERVO_FREQ;
         at_bound = 1'b0;
+        recovery = 1'b0;
         clear_counters();
         integ = word;
         cov[COV_FREQ_UNLOCK]++;
@@ -429,7 +443,8 @@ package wtt_ref_servo_pkg;
           unlock_count(y);
         end
         SERVO_PHASE: begin
-          if (at_bound) aid_step(y);
+          if (recovery) recovery_step(y);
+          else if (at_bound) aid_step(y);
           unlock_count(y);
         end
         default: ;
@@ -439,7 +454,8 @@ package wtt_ref_servo_pkg;
     function void phase_record(wtt_xrec_t rec, bit is_large);
       longint mag;
       longint e;
-      missed = 0;
+      missed   = 0;
+      recovery = 1'b0;
       if (is_large) begin
         large_run = bump(large_run);
         cov[COV_LARGE_HELD]++;
@@ -533,6 +549,8 @@ package wtt_ref_servo_pkg;
           if (valid) begin
             phase_record(rec, is_large);
           end else begin
+            // Set ahead of the miss, so that a HOLDOVER entry clears it
+            recovery = 1'b1;
             cov[COV_COARSE_MISSED]++;
             missed_one();
           end
