@@ -27,7 +27,7 @@ TOLERANCE = 2.0  # codes, quantization of the logged word and integrator
 
 
 def check_updates(rows, params, rep):
-    """Frequency loop, bounded phase steps, aid steps and the PHASE entry rule."""
+    """Frequency loop, bounded phase, aid and recovery steps, and the PHASE entry rule."""
     fki = lm.gain_value(*params.freq_ki)
     fkp = lm.gain_value(*params.freq_kp)
     pki = lm.gain_value(*params.phase_ki)
@@ -37,9 +37,11 @@ def check_updates(rows, params, rep):
     y_reg = 0
     term = 0.0      # phase term of the last step in PHASE, codes
     flag = 0        # bound flag: -1, 0 or +1
+    recover = False  # recovery flag, set by a coarse record in PHASE
     pending = None  # error of a record whose load is due
     restart = False
-    aid_due = 0     # records seen since a frequency update that the aid missed
+    due = 0         # records seen since a frequency update that made no aid or recovery step
+    due_recovery = False  # that update met the recovery flag
     worst = 0.0
     checked = 0
     bad = 0
@@ -64,17 +66,22 @@ def check_updates(rows, params, rep):
         rails = word in (0, lm.DAC_MAX) or r.dac_word in (0, lm.DAC_MAX)
         if r.state not in (lm.STATE_STEP, lm.STATE_PHASE):
             flag, term, pending, restart = 0, 0.0, None, False
+            recover, due_recovery = False, False
 
-        # A new FREQ_ERROR in PHASE at the bound needs its aid load by the next record
-        if r.state == lm.STATE_PHASE and flag and r.freq_error != y_reg and r.kind == "X":
-            aid_due = max(aid_due, 1)
-        if r.kind == "X" and aid_due:
-            aid_due += 1
-            if aid_due > 2:
-                fail(f"{r.time_ns:.0f} ns: frequency error {y_reg} at the bound made no aid step")
-                aid_due = 0
-        if not flag:
-            aid_due = 0
+        # A new FREQ_ERROR in PHASE after a coarse record or at the bound needs
+        # its load by the next record
+        if (r.state == lm.STATE_PHASE and (flag or recover) and r.freq_error != y_reg
+                and r.kind == "X"):
+            due = max(due, 1)
+            due_recovery = due_recovery or recover
+        if r.kind == "X" and due:
+            due += 1
+            if due > 2:
+                step = "recovery" if due_recovery else "aid"
+                fail(f"{r.time_ns:.0f} ns: frequency error {y_reg} made no {step} step")
+                due, due_recovery = 0, False
+        if not flag and not recover and not due_recovery:
+            due = 0
 
         # Frequency loop: one load per update
         if r.kind == "D" and r.state in (lm.STATE_FREQ, lm.STATE_STEP):
@@ -99,10 +106,9 @@ def check_updates(rows, params, rep):
 
         # Records in STEP and PHASE
         if r.kind == "X" and r.state in (lm.STATE_STEP, lm.STATE_PHASE):
-            if r.coarse and r.state == lm.STATE_PHASE:
-                coarse += 1
-                if coarse <= 5:
-                    rep.fail(f"{r.time_ns:.0f} ns: coarse record seq {r.seq} in PHASE")
+            if r.state == lm.STATE_PHASE:
+                coarse += r.coarse
+                recover = bool(r.coarse)
             if pending is not None:
                 fail(f"{r.time_ns:.0f} ns: valid record before seq {r.seq} did not load the word")
                 pending = None
@@ -120,7 +126,7 @@ def check_updates(rows, params, rep):
                     fail(f"{r.time_ns:.0f} ns: record seq {r.seq} with offset {r.offset} above "
                          "STEP_THRESH entered PHASE")
                 if loads:
-                    flag, term, restart = 0, 0.0, False
+                    flag, term, restart, recover = 0, 0.0, False, False
                     pending = clamp31(-r.offset)
                 elif large and any(allowed):
                     restart = True
@@ -136,14 +142,18 @@ def check_updates(rows, params, rep):
                 else:
                     pending = clamp31(-r.offset)
 
-        # Loads in PHASE: the pending record's step, an aid step, or HOLDOVER
+        # Loads in PHASE: the pending record's step, a recovery or aid step, or HOLDOVER
         if r.kind == "D" and r.state == lm.STATE_PHASE:
             base = word
             options = []
             if pending is not None:
                 starts = (term, 0.0) if restart else (term,)
                 options += [("phase", phase_law(base, pending, t)) for t in starts]
-            if flag:
+            if recover or due_recovery:
+                p_freq = fkp * r.freq_error
+                options.append(("recovery", (base - term + fki * r.freq_error + p_freq,
+                                             p_freq, 0)))
+            elif flag:
                 e = clamp31(r.freq_error + flag * params.bound_freq)
                 options.append(("aid", (base - term + fki * e + flag * bound, term, flag)))
             options.append(("holdover", (base - term, term, flag)))
@@ -157,21 +167,22 @@ def check_updates(rows, params, rep):
                 worst = max(worst, abs(err))
                 if abs(err) > TOLERANCE or name == "holdover":
                     what = (f"record error {pending}" if pending is not None else
+                            f"recovery at y {r.freq_error}" if recover or due_recovery else
                             f"aid at y {r.freq_error}, bound flag {flag}" if flag else
                             "no record and the bound flag clear")
                     fail(f"{r.time_ns:.0f} ns: load in PHASE to word {r.dac_word} from {base}, "
                          f"{what}: nearest law {name} gives {expect:.1f}")
             if name == "phase" or pending is not None and name == "holdover":
                 pending, restart = None, False
-            if name == "aid":
-                aid_due = 0
+            if name in ("aid", "recovery"):
+                due, due_recovery = 0, False
             term, flag = new_term, new_flag
         y_reg = r.freq_error
         word = r.dac_word
     rep.info(f"per-update loop law: {checked} updates, worst word error {worst:.2f} codes "
              f"(quantization bound {TOLERANCE:.0f})")
     if coarse:
-        rep.info(f"{coarse} coarse records in PHASE")
+        rep.info(f"{coarse} coarse records in PHASE, each followed by recovery steps")
     if bad == 0 and checked > 0:
         rep.ok("every update follows the loop law within the quantization bound")
     elif checked == 0:
@@ -284,6 +295,7 @@ def check_phase(rows, params, rep, rng, targets):
         seq0 = recs[0].seq
         steps = (recs[-1].seq - seq0) % 65536 + 1
         valid = np.zeros(steps, dtype=bool)
+        coarse_at = np.zeros(steps, dtype=bool)
         logged = np.zeros(steps)
         words = np.full(steps, np.nan)
         for r in recs:
@@ -292,6 +304,8 @@ def check_phase(rows, params, rep, rng, targets):
             if not r.coarse:
                 valid[n] = True
                 logged[n] = r.offset
+            else:
+                coarse_at[n] = True
         w0 = recs[0].dac_word
         x0 = recs[0].offset
         g = params.code_offset
@@ -358,16 +372,16 @@ def check_phase(rows, params, rep, rng, targets):
         walk = rng.normal(0.0, plant_sigma, size=shape)
         _, meas, _ = lm.simulate_phase(params, x0, w0, w_eq, steps, noise, rng, noise=draws,
                                        delay=delay, frac=frac, history=history, process=walk,
-                                       valid=valid)
+                                       valid=valid, coarse=coarse_at)
         small = lm.LoopParams(**{**params.__dict__, "runs": min(40, params.runs)})
         t_float, _, _ = lm.simulate_phase(small, x0, w0, w_eq, steps, noise, rng,
                                           noise=draws[:small.runs], delay=delay, frac=frac,
                                           history=history, process=walk[:small.runs],
-                                          valid=valid)
+                                          valid=valid, coarse=coarse_at)
         t_fixed, _, _ = lm.simulate_phase(small, x0, w0, w_eq, steps, noise, rng, fixed=True,
                                           noise=draws[:small.runs], delay=delay, frac=frac,
                                           history=history, process=walk[:small.runs],
-                                          valid=valid)
+                                          valid=valid, coarse=coarse_at)
         quant = float(np.max(np.abs(t_fixed - t_float)))
         lo = np.quantile(meas, 0.0005, axis=0)
         hi = np.quantile(meas, 0.9995, axis=0)
@@ -444,6 +458,8 @@ def synthetic_log(path, params, seed, fault=None):
 
     The phase loop starts by a direct entry at 1.2 ns, so it runs at the
     bound with aid steps on every second interval before its linear part.
+    Two records in PHASE are coarse, one at the bound and one after it, and
+    each is followed by a recovery step.
     """
     rng = np.random.default_rng(seed)
     rows = []
@@ -497,30 +513,38 @@ def synthetic_log(path, params, seed, fault=None):
     x = 1.2e3 * lm.LSB_PER_PS
     noise = 2.0 * lm.LSB_PER_PS
     flag = 0
+    recover = False
     for n in range(400):
         t += interval
         x += freq_now() * interval * lm.LSB_PER_S
-        coarse = 1 if fault == "coarse" and n == 150 else 0
+        coarse = 1 if n in (41, 201) else 0
         meas = int(round(x + rng.normal(0.0, noise))) + (40000 if coarse else 0)
         state = lm.STATE_STEP if n == 0 else lm.STATE_PHASE
         row("X", y, state, meas, coarse, seq)
         seq += 1
         if n == 0:
             integ = word
-        if not coarse and fault != "stuck":
+        used = not coarse or fault == "coarse_used"
+        recover = not used
+        if used and fault != "stuck":
             integ, word, flag = lm.phase_fixed(integ, phase_kp, params.phase_ki,
                                                clamp31(-meas), bound)
             row("D", y, lm.STATE_PHASE)
         if n % 2:
             y = measure()
-            if flag and fault != "no_aid":
+            if recover and fault != "no_recovery":
+                integ, word = lm.pi_fixed(integ, params.freq_kp, freq_ki, y)
+                flag = 0
+                row("D", y, lm.STATE_PHASE)
+            elif flag and fault != "no_aid":
                 integ, word = lm.aid_fixed(integ, params.freq_ki, y, flag, bound,
                                            params.bound_freq)
                 row("D", y, lm.STATE_PHASE)
     lm.write_log(path, rows)
 
 
-FAULTS = ("freq_gain", "phase_gain", "stuck", "no_bound", "no_aid", "coarse", "entry")
+FAULTS = ("freq_gain", "phase_gain", "stuck", "no_bound", "no_aid", "no_recovery", "coarse_used",
+          "entry")
 
 
 def self_test(params):

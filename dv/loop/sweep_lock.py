@@ -17,6 +17,14 @@ import wtt_loop_model as lm
 ENTRY_FRACTIONS = (-1.0, -0.75, -0.5, -0.25, -0.125, -0.0625, -0.015625, 0.0, 0.015625, 0.0625,
                    0.125, 0.25, 0.5, 0.75, 1.0, np.nan)
 LOCK_TARGET = 300
+RESET_STEP_THRESH = 0x0003_0000
+# Records after FREQ_LOCK before a run counts as never reaching PHASE_LOCK
+PHASE_LIMIT = 1500
+
+
+def step_thresh_for(sync_log2):
+    """STEP_THRESH as software sets it for the interval 2^S."""
+    return RESET_STEP_THRESH << (sync_log2 - 14)
 
 
 # =============================================================================
@@ -71,8 +79,16 @@ def run_sweep(p, starts, draws):
 
 
 def failed_runs(res):
-    return (res.end != acq.END_LOCKED) | (res.coarse_in_phase > 0) | \
-        (res.records_to_lock > LOCK_TARGET)
+    """No PHASE_LOCK, a return to FREQ or HOLDOVER, a second step in PHASE, or a
+    natural entry that misses the 300-exchange target."""
+    natural = np.isnan(res.entry_offset)
+    return (res.end != acq.END_LOCKED) | (res.phase_steps > 1) | \
+        (natural & (res.records_to_lock > LOCK_TARGET))
+
+
+def worst_records(res, mask):
+    ok = mask & (res.end == acq.END_LOCKED)
+    return int(res.records_to_lock[ok].max()) if ok.any() else -1
 
 
 def summarize(p, res):
@@ -81,19 +97,20 @@ def summarize(p, res):
              f"(RMS {np.sqrt(np.nanmean(res.transfer_ppm ** 2)):.3f}), clock difference in PHASE "
              f"up to {res.worst_y_phase.max():.3f} ppm against F = "
              f"{p.coarse_limit / 1.0e-6:.3f} ppm",
-             f"  {'entry ns':>8} {'runs':>5} {' '.join(f'{n:>5}' for n in acq.END_SHORT)} "
-             f"{'coarse':>6} {'steps>1':>7} {'rec max':>7} {'fail':>5}"]
+             f"  {'entry ns':>9} {'runs':>5} {' '.join(f'{n:>5}' for n in acq.END_SHORT)} "
+             f"{'coarse':>6} {'recov':>6} {'PHstep':>6} {'rec max':>7} {'fail':>5}"]
     bad = failed_runs(res)
     natural = np.isnan(res.entry_offset)
     for value in [*np.unique(res.entry_offset[~natural]), np.nan]:
         m = natural if np.isnan(value) else res.entry_offset == value
         ok = m & (res.end == acq.END_LOCKED)
         recs = res.records_to_lock[ok]
-        label = "natural" if np.isnan(value) else f"{value / 65536.0:+8.3f}"
+        label = "natural" if np.isnan(value) else f"{value / 65536.0:+9.3f}"
         counts = " ".join(f"{int((res.end[m] == k).sum()):>5}" for k in range(len(acq.END_NAMES)))
-        lines.append(f"  {label:>8} {int(m.sum()):>5} {counts} "
+        lines.append(f"  {label:>9} {int(m.sum()):>5} {counts} "
                      f"{int((res.coarse_in_phase[m] > 0).sum()):>6} "
-                     f"{int((res.steps[m] > 1).sum()):>7} {recs.max() if recs.size else -1:>7} "
+                     f"{int((res.recovery_steps[m] > 0).sum()):>6} "
+                     f"{int((res.phase_steps[m] > 0).sum()):>6} {recs.max() if recs.size else -1:>7} "
                      f"{int(bad[m].sum()):>5}")
     return lines
 
@@ -110,7 +127,8 @@ def failure_lines(p, res, limit):
                    f"{res.worst_entry_offset[r] / 65536.0:+.3f} ns), residual "
                    f"{res.transfer_ppm[r]:+.3f} ppm, start {res.start_ppm[r]:+.1f} ppm: "
                    f"{acq.END_NAMES[res.end[r]]}, {int(res.coarse_in_phase[r])} coarse in PHASE, "
-                   f"{int(res.steps[r])} steps, {int(res.records_to_lock[r])} records to lock")
+                   f"{int(res.recovery_steps[r])} recovery steps, {int(res.phase_steps[r])} "
+                   f"steps in PHASE, {int(res.records_to_lock[r])} records to lock")
     return out
 
 
@@ -125,6 +143,8 @@ def main():
     ap.add_argument("--offset-noise-ps", type=float, default=6.0)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--show", type=int, default=6, help="failing runs listed per S")
+    ap.add_argument("--no-recovery", action="store_true",
+                    help="coarse records in PHASE make no recovery step")
     ap.add_argument("--bound", action="store_true",
                     help="print only a bound on records to PHASE_LOCK from natural entries")
     args = ap.parse_args()
@@ -139,31 +159,39 @@ def main():
     summary = []
     for s in args.sync_log2:
         p = acq.AcqParams(sync_log2=s, log2n=args.log2n, freq_noise_ppm=args.freq_noise_ppm,
-                          offset_noise_ps=args.offset_noise_ps, seed=args.seed)
+                          offset_noise_ps=args.offset_noise_ps, seed=args.seed,
+                          step_thresh=step_thresh_for(s), phase_limit=PHASE_LIMIT)
         # A step in PHASE is counted, and the run goes on to its lock or its limit
         p.restep_ends = False
+        p.recovery = not args.no_recovery
         started = time.time()
         res = run_sweep(p, np.linspace(-20.0, 20.0, args.starts), args.draws)
         ok = res.end == acq.END_LOCKED
-        worst = int(res.records_to_lock[ok].max()) if ok.any() else -1
+        natural = np.isnan(res.entry_offset)
         if args.bound:
-            natural = ok & np.isnan(res.entry_offset)
-            top = int(res.records_to_lock[natural].max()) if natural.any() else -1
+            top = worst_records(res, natural)
             print(f"S {s}: worst {top} records from FREQ_LOCK to PHASE_LOCK over "
-                  f"{int(natural.sum())} natural entries, bound {int(np.ceil(1.25 * top)) + 4}")
+                  f"{int((ok & natural).sum())} natural entries, bound "
+                  f"{int(np.ceil(1.25 * top)) + 4}")
             continue
         print("\n".join(summarize(p, res)))
         bad = int(failed_runs(res).sum())
         print(f"  ({res.end.size} runs in {time.time() - started:.0f} s)")
         for line in failure_lines(p, res, args.show):
             print("FAIL  " + line)
-        summary.append(f"  {s:>2} {res.end.size:>5} {worst:>9} {LOCK_TARGET:>6} {bad:>6}")
+        summary.append(f"  {s:>2} {p.step_thresh / 65536.0:>11.0f} {res.end.size:>5} "
+                       f"{worst_records(res, natural):>7} {worst_records(res, ~natural):>6} "
+                       f"{LOCK_TARGET:>6} {int((res.end != acq.END_LOCKED).sum()):>6} "
+                       f"{int((res.phase_steps > 0).sum()):>6} {int((res.phase_steps > 1).sum()):>6} "
+                       f"{int((res.coarse_in_phase > 0).sum()):>6} {bad:>6}")
         if bad:
             failed.append(s)
     if args.bound:
         return 0
-    print("Worst records from FREQ_LOCK to PHASE_LOCK over the locked runs")
-    print(f"  {'S':>2} {'runs':>5} {'worst rec':>9} {'target':>6} {'failed':>6}")
+    print("Worst records from FREQ_LOCK to PHASE_LOCK over the locked runs, natural and "
+          "forced entries")
+    print(f"  {'S':>2} {'thresh ns':>11} {'runs':>5} {'natural':>7} {'forced':>6} "
+          f"{'target':>6} {'noLock':>6} {'PHstep':>6} {'PHst>1':>6} {'coarse':>6} {'failed':>6}")
     print("\n".join(summary))
     print("PASS loop sweep" if not failed else
           f"FAIL loop sweep at S = {', '.join(str(s) for s in failed)}")

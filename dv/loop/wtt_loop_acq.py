@@ -44,6 +44,7 @@ class AcqParams(lm.LoopParams):
     freq_lock_limit_ms: float = 3.0
     phase_limit: int = 330  # records after FREQ_LOCK before giving up
     restep_ends: bool = True  # a step in PHASE ends the run, or only counts
+    recovery: bool = True  # recovery steps after a coarse record in PHASE
 
     @property
     def interval(self):
@@ -69,11 +70,13 @@ class AcqResult:
     records_to_lock: np.ndarray
     intervals_to_lock: np.ndarray
     steps: np.ndarray
+    phase_steps: np.ndarray
     entered_by_step: np.ndarray
     worst_y_phase: np.ndarray
     worst_entry_offset: np.ndarray
     transfer_ppm: np.ndarray
     coarse_in_phase: np.ndarray
+    recovery_steps: np.ndarray
     extra: dict = field(default_factory=dict)
 
 
@@ -223,13 +226,16 @@ def simulate(p, start_ppm, entry_offset, seed):
     records_after = np.zeros(runs, dtype=i64)
     records_to_lock = np.full(runs, -1, dtype=i64)
     steps = np.zeros(runs, dtype=i64)
+    phase_steps = np.zeros(runs, dtype=i64)
     stepped = np.zeros(runs, dtype=bool)
     worst_y = np.zeros(runs)
     entry_x = np.full(runs, np.nan)
     transfer = np.full(runs, np.nan)
     coarse_phase = np.zeros(runs, dtype=i64)
+    recovery_steps = np.zeros(runs, dtype=i64)
     last_y = np.zeros(runs, dtype=i64)
     flag = np.zeros(runs, dtype=i64)
+    recover = np.zeros(runs, dtype=bool)
     bound = i64(p.bound)
 
     beat0 = (p.n + 1.0)
@@ -311,7 +317,16 @@ def simulate(p, start_ppm, entry_offset, seed):
                 integ = np.where(loop, ni, integ)
                 word = np.where(loop, nw, word)
                 plant.set_word(word >> 16, loop, p.load_latency)
-            aid = in_phase & (flag != 0)
+            # Recovery after a coarse record: the frequency loop step, bound flag clear
+            recovery = in_phase & recover
+            if recovery.any():
+                ni, nw = pi_step(integ, f_kp, f_ki, y)
+                integ = np.where(recovery, ni, integ)
+                word = np.where(recovery, nw, word)
+                flag = np.where(recovery, 0, flag)
+                recovery_steps += recovery
+                plant.set_word(word >> 16, recovery, p.load_latency)
+            aid = in_phase & ~recover & (flag != 0)
             if aid.any():
                 ni, nw = aid_step(integ, f_ki, y, flag, bound, p.bound_freq)
                 integ = np.where(aid, ni, integ)
@@ -335,10 +350,10 @@ def simulate(p, start_ppm, entry_offset, seed):
             end = np.where(late & (end < 0), END_NO_FREQ_LOCK, end)
             t_freq = np.where(m_freq, t_freq + period, t_freq)
 
-            # In PHASE with the bound flag clear an update only counts unlock, so
+            # In PHASE with both flags clear an update only counts unlock, so
             # the updates up to the last one before the next record are skipped
             # to keep long intervals fast
-            idle = m_freq & (state == STATE_PHASE) & (flag == 0)
+            idle = m_freq & (state == STATE_PHASE) & (flag == 0) & ~recover
             if idle.any():
                 upcoming = np.minimum(t_rec, t_sync + rec_delay)
                 skip = np.floor(np.maximum(upcoming - t_freq, 0.0) / period)
@@ -387,6 +402,8 @@ def simulate(p, start_ppm, entry_offset, seed):
             coarse_phase[r[ph_coarse]] += 1
             missed[r[ph_coarse]] += 1
             missed[r[ph_fine]] = 0
+            recover[r[ph_coarse]] = p.recovery
+            recover[r[ph_fine]] = False
             ph_small = ph_fine & ~large
             ph_large = ph_fine & large
             large_run[r[ph_large]] += 1
@@ -398,6 +415,8 @@ def simulate(p, start_ppm, entry_offset, seed):
             for mask in (step_now, restep):
                 if mask.any():
                     s = r[mask]
+                    if mask is restep:
+                        phase_steps[s] += 1
                     if mask is restep and p.restep_ends:
                         end[s] = np.where(end[s] < 0, END_RESTEP, end[s])
                     else:
@@ -411,6 +430,7 @@ def simulate(p, start_ppm, entry_offset, seed):
                     state[s] = STATE_PHASE
                     integ[s] = word[s]
                     flag[s] = 0
+                    recover[s] = False
                     for c in (freq_ok, freq_bad, phase_ok, large_run, missed):
                         c[s] = 0
 
@@ -420,6 +440,7 @@ def simulate(p, start_ppm, entry_offset, seed):
                 state[d] = STATE_PHASE
                 integ[d] = word[d]
                 flag[d] = 0
+                recover[d] = False
                 entry_x[d] = np.where(np.isnan(entry_x[d]), meas[direct], entry_x[d])
 
             loop = np.zeros(runs, dtype=bool)
@@ -450,4 +471,5 @@ def simulate(p, start_ppm, entry_offset, seed):
     fl_ms = freq_lock_t * CYCLE_S * 1.0e3
     intervals = (lock_t - freq_lock_t) / p.interval
     return AcqResult(start_ppm, entry_offset, end, fl_ms, records_to_lock, intervals, steps,
-                     stepped, worst_y, entry_x, transfer, coarse_phase)
+                     phase_steps, stepped, worst_y, entry_x, transfer, coarse_phase,
+                     recovery_steps)

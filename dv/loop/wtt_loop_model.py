@@ -216,7 +216,7 @@ def aid_fixed(integ, ki, y, h, bound, bound_freq):
 # =============================================================================
 
 def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noise=None,
-                   delay=0, frac=0.0, history=None, process=None, valid=None):
+                   delay=0, frac=0.0, history=None, process=None, valid=None, coarse=None):
     """Offsets after a PHASE entry at offset x0 and word w0.
 
     Returns (true offsets, measured offsets, words), each runs x steps.
@@ -225,9 +225,11 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
     trip after its SYNC). A fraction frac of each interval still runs on the
     word before that; history[k] is the word after record k - len(history).
     process holds per-interval offset noise of the plant (runs x steps).
-    Intervals without a valid record (coarse or missing) leave the word alone.
+    Intervals without a valid record (coarse or missing) make no phase step.
     While the phase term is held at the bound, the frequency updates of each
     interval make aid steps, with params.freq_noise on the measured error.
+    After an interval whose record was coarse (coarse[n]) they make recovery
+    steps instead, until the next valid record.
     """
     if history is None:
         history = [w0] * (delay + 1)
@@ -243,6 +245,7 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
     kp = gain_value(*params.phase_kp)
     ki = gain_value(*params.phase_ki)
     fki = gain_value(*params.freq_ki)
+    fkp = gain_value(*params.freq_kp)
     bound = float(params.phase_bound)
     per_interval = float(1 << params.sync_log2) / params.update_cycles
     if noise is None:
@@ -259,9 +262,14 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
     else:
         integ = np.full(runs, float(w0))
     w = np.full(runs, float(w0))
+    recovering = False
     # Aid noise from its own generator, so the fixed and float runs see the same
     aid_rng = np.random.default_rng(params.seed + 1)
     for n in range(steps):
+        if valid is not None and valid[n]:
+            recovering = False
+        if coarse is not None and coarse[n]:
+            recovering = True
         m = x + noise[:, n]
         true[:, n] = x
         meas[:, n] = m
@@ -289,11 +297,22 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
             y_noise = aid_rng.normal(0.0, params.freq_noise, size=runs) if params.freq_noise else 0.0
             if fixed:
                 for r in range(runs):
-                    if flags[r]:
-                        y = int(-kc * ((w_fixed[r] >> 16) - w_eq) + (y_noise[r] if params.freq_noise
-                                                                       else 0.0))
+                    if not (flags[r] or recovering):
+                        continue
+                    y = int(-kc * ((w_fixed[r] >> 16) - w_eq) + (y_noise[r] if params.freq_noise
+                                                                   else 0.0))
+                    if recovering:
+                        integ[r], w_fixed[r] = pi_fixed(integ[r], params.freq_kp,
+                                                        params.freq_ki, y)
+                        flags[r] = 0
+                    else:
                         integ[r], w_fixed[r] = aid_fixed(integ[r], params.freq_ki, y, flags[r],
                                                          params.bound, params.bound_freq)
+            elif recovering:
+                y = -kc * (w - w_eq) + y_noise
+                integ = np.clip(integ + fki * y, 0.0, DAC_MAX)
+                w = np.clip(integ + fkp * y, 0.0, DAC_MAX)
+                flag = np.zeros(runs)
             else:
                 y = -kc * (w - w_eq) + y_noise
                 on = flag != 0
