@@ -1715,11 +1715,14 @@ measures against the recovered clock's present frequency.
 
 At the bound the offset moves by BOUND_FREQ x 2^(S-40) x 1.875 ns per
 record, 12.0 ps at S = 14 with the reset value. STEP_THRESH scales with
-2^S (section 13.9), so an offset just below it takes the same number of
-records at every S: about 190 records at the bound down to the offset at
-which the phase term leaves the bound (686 ps at S = 14), the linear tail
-of the PI loop, and phase_lock_run records inside PHASE_THRESH. Larger
-offsets are stepped. A frequency error left at entry that moves the
+2^S (section 13.9), so an offset just below it takes about the same number
+of records at every S: about 190 records at the bound down to the offset
+at which the phase term leaves the bound (686 ps at S = 14), the linear
+tail of the PI loop, and phase_lock_run records inside PHASE_THRESH. The
+loop model puts the whole at 319 to 380 records from S = 14 to 23, more
+than the 300 exchanges within which phase lock follows frequency lock from
+a large frequency error, where the first record is stepped. Larger offsets
+are stepped. A frequency error left at entry that moves the
 offset outward can carry an entry just below STEP_THRESH past it, and the
 servo then steps once in PHASE.
 
