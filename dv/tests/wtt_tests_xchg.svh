@@ -1972,6 +1972,198 @@
   endtask
 
   // ===========================================================================
+  // xchg_timeout_limit: XCHG_TIMEOUT far above 2^6 sync intervals
+  // ===========================================================================
+
+  // The slave bounds the timeout it applies at 60 intervals of 2^14 cycles
+  localparam longint XgLimitCycles = 983_040;
+  localparam longint XgLimitInterval = 16_384;
+  localparam int unsigned XgLimitLost = 132;
+  localparam int unsigned XgLimitRun = 262;
+
+  // Records of this test are judged by the link model's account of the
+  // markers sent, as in the marker tests
+  bit          xg_limit_judge;
+  int unsigned xg_limit_judged;
+  initial begin
+    xg_limit_judge  = 1'b0;
+    xg_limit_judged = 0;
+  end
+
+  always @(posedge clk_s) begin
+    if (xg_limit_judge && u_s.rec_valid && u_s.rst_n) begin
+      mk_judge(u_s.rec);
+      xg_limit_judged++;
+    end
+  end
+
+  // Whole FOLLOW_UP or DELAY_RESP lost on the way to the slave
+  function automatic void xg_lose_msg(wtt_kind_e kind, logic [15:0] seq);
+    g_link[0].u_ms.arm_edit((kind == KIND_FOLLOW_UP) ? TargetFollowUp : TargetDelayResp, 0,
+                            EditDrop, 8'h00, int'(seq));
+    for (int w = 1; w < MsgWords; w++) begin
+      g_link[0].u_ms.arm_edit(TargetMsgWord, 0, EditDrop, 8'h00, int'(seq), 0, 8'h00, kind, w);
+    end
+  endfunction
+
+  // The marker rule matches on eight bits, so it is armed at most two numbers ahead
+  function automatic void xg_lose_sync(logic [15:0] seq, bit with_followup);
+    g_link[0].u_ms.arm_edit(TargetSync, 0, EditDrop, 8'h00, int'(seq[7:0]));
+    if (with_followup) xg_lose_msg(KIND_FOLLOW_UP, seq);
+  endfunction
+
+  // Numbers compare modulo 2^16, and the last number is all ones before the first SYNC
+  function automatic bit xg_sync_sent(logic [15:0] seq);
+    logic [15:0] ahead;
+    ahead = 16'(g_link[0].u_ms.last_sync16) - seq;
+    return ahead < 16'h8000;
+  endfunction
+
+  task automatic xg_wait_sync_sent(logic [15:0] seq);
+    /*verilator no_inline_task*/
+    while (!xg_sync_sent(seq)) @(posedge clk_m);
+  endtask
+
+  // Exchanges x, x+1 and x+2 are left open by losing SYNC x, DELAY_RESP x+1
+  // and FOLLOW_UP x+2. Every SYNC and FOLLOW_UP of their three slots is then
+  // lost up to x+131, so that with XCHG_TIMEOUT at 0xFFFFFFFF and no bound
+  // the entries would still be open when x+256 to x+258 bring the same low
+  // eight bits. RTT_MAX is set to 16 ms, above 256 intervals, so that the
+  // round-trip check cannot hide a record that mixes two exchanges. The
+  // fourth slot runs throughout.
+  task automatic test_xchg_timeout_limit();
+    /*verilator no_inline_task*/
+    int unsigned c0        [NumCounts];
+    int unsigned c1        [NumCounts];
+    int          damaged   [int];
+    logic [15:0] x;
+    longint      from_fs;
+    longint      sync_fs   [3];
+    longint      rise_at   [3];
+    int unsigned rises;
+    int unsigned recs0;
+    int          steps0;
+    xg_setup(64'd1_000_000_000, 32'd40_000,
+             200_000 + longint'(XgLimitRun) * XgLimitInterval + 8 * XgLimitInterval);
+    wait_recs(2, 200_000);
+
+    // Limits far above the operating conditions
+    rtt_max_ns = 32'd16_000_000;
+    u_s.u_apb.wr(RegRttMax, rtt_max_ns);
+    u_s.u_apb.wr(RegXchgTimeout, 32'hFFFF_FFFF);
+    u_m.u_apb.wr(RegXchgTimeout, 32'hFFFF_FFFF);
+    read_counts(1'b1, 0, c0);
+    recs0  = recs_seen;
+    steps0 = xg_step_fs.size();
+    xg_limit_judge = 1'b1;
+
+    // Three open exchanges
+    x = 16'(g_link[0].u_ms.last_sync16) + 16'd2;
+    from_fs = longint'($time);
+    xg_lose_sync(x, 1'b0);
+    xg_lose_msg(KIND_DELAY_RESP, x + 16'd1);
+    xg_lose_msg(KIND_FOLLOW_UP, x + 16'd2);
+    for (int k = 0; k < 3; k++) begin
+      logic [15:0] n;
+      n = x + 16'(k);
+      damaged[int'(n)] = 1;
+    end
+    $display("SYNC %0d, DELAY_RESP %0d and FOLLOW_UP %0d lost, their slots silent up to %0d", x,
+             x + 16'd1, x + 16'd2, x + 16'(XgLimitLost - 1));
+
+    fork
+      // Slot losses, armed as the master's numbers go by
+      begin
+        for (int unsigned k = 4; k < XgLimitLost; k++) begin
+          logic [15:0] y;
+          y = x + 16'(k);
+          xg_wait_sync_sent(y - 16'd2);
+          if (k % 4 != 3) begin
+            xg_lose_sync(y, 1'b1);
+            damaged[int'(y)] = 1;
+          end
+        end
+      end
+
+      // Timeout counts near the bound, one per open entry
+      begin
+        logic [31:0] value;
+        logic [31:0] last;
+        longint      until_fs;
+        wtt_stamp_t  st;
+        xg_wait_sync_sent(x + 16'd2);
+        for (int k = 0; k < 3; k++) begin
+          logic [15:0] n;
+          n = x + 16'(k);
+          if (!lk_tx_mark(0, int'(KIND_SYNC) * 65536 + int'(n), sync_fs[k], st)) begin
+            fail($sformatf("SYNC %0d has no departure time", n));
+          end
+        end
+        xg_wait_fs(sync_fs[0] + (XgLimitCycles - 2000) * PeriodFs);
+        u_s.u_apb.read_count(0, CountTimeout, last);
+        if (last != c0[CountTimeout]) begin
+          fail($sformatf("%0d timeouts counted 2000 cycles before the bound",
+                         last - c0[CountTimeout]));
+        end
+        rises = 0;
+        until_fs = sync_fs[2] + (XgLimitCycles + 8000) * PeriodFs;
+        while (rises < 3 && longint'($time) < until_fs) begin
+          u_s.u_apb.read_count(0, CountTimeout, value);
+          while (value != last && rises < 3) begin
+            rise_at[rises] = xg_cycles(longint'($time), sync_fs[rises]);
+            rises++;
+            last++;
+          end
+          wait_cycles(64);
+        end
+      end
+    join
+
+    // Past the return of the low eight bits of x to x+2
+    xg_wait_sync_sent(x + 16'(XgLimitRun));
+    wait_cycles(4000);
+    read_counts(1'b1, 0, c1);
+
+    // Each open entry timed out at the bound after its SYNC left the master
+    for (int k = 0; k < 3; k++) begin
+      if (k >= int'(rises)) begin
+        fail($sformatf("entry %0d: no timeout counted by %0d cycles after its SYNC", x + 16'(k),
+                       XgLimitCycles + 8000));
+      end else begin
+        $display("entry %0d timed out %0d cycles after its SYNC left", x + 16'(k), rise_at[k]);
+        if (rise_at[k] < XgLimitCycles + 400 || rise_at[k] > XgLimitCycles + 4000) begin
+          fail($sformatf("entry %0d timed out %0d cycles after its SYNC, bound %0d", x + 16'(k),
+                         rise_at[k], XgLimitCycles));
+        end
+      end
+    end
+
+    // Counts: three timeouts and nothing else lost
+    xg_delta("slave", "timeout", c0[CountTimeout], c1[CountTimeout], 3);
+    xg_delta("slave", "unknown_seq", c0[CountUnknownSeq], c1[CountUnknownSeq], 0);
+    xg_delta("slave", "slot_reuse", c0[CountSlotReuse], c1[CountSlotReuse], 0);
+    xg_delta("slave", "rtt_bad", c0[CountRttBad], c1[CountRttBad], 0);
+    xg_delta("slave", "epoch_bad", c0[CountEpochBad], c1[CountEpochBad], 0);
+    xg_delta("slave", "freed", c0[CountFreed], c1[CountFreed], 0);
+    xg_delta("slave", "msg_bad", c0[CountMsgBad], c1[CountMsgBad], 0);
+    xg_delta("slave", "exchange_ok", c0[CountExchangeOk], c1[CountExchangeOk], recs_seen - recs0);
+    if (xg_step_fs.size() != steps0) fail("the slave time base stepped");
+
+    // Every intact exchange once, the broken and silenced ones never, and
+    // the three slots running again from x+132
+    mk_check_exchanges(from_fs, longint'($time) - 2 * XgLimitInterval * PeriodFs, damaged);
+    for (int k = int'(XgLimitLost); k <= int'(XgLimitRun) - 2; k++) begin
+      if (!seq_published(x + 16'(k))) fail($sformatf("exchange %0d was not published", x + 16'(k)));
+    end
+    $display("%0d records judged against the markers sent, %0d published since SYNC %0d",
+             xg_limit_judged, recs_seen - recs0, x);
+    if (xg_limit_judged < XgLimitRun - XgLimitLost + XgLimitLost / 4 - 4) begin
+      fail("too few records judged");
+    end
+    check_apb_record();
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -2001,6 +2193,7 @@
       "xchg_master_queue_full":         if (run) test_xchg_master_queue_full();
       "xchg_role_loss_mid_exchange":    if (run) test_xchg_role_loss_mid_exchange();
       "rollover_entry_open":            if (run) test_rollover_entry_open();
+      "xchg_timeout_limit":             if (run) test_xchg_timeout_limit();
       default:                          known = 1'b0;
     endcase
   endtask
