@@ -1,5 +1,6 @@
 // =============================================================================
-// wtt_servo.sv : frequency and phase servo with lock and holdover
+// wtt_servo.sv : frequency and phase servo with lock, holdover and the
+//                 frequency-aided, bounded phase loop
 // =============================================================================
 
 module wtt_servo
@@ -78,6 +79,8 @@ module wtt_servo
   logic                               manual_owed_q;
   logic                               servo_en_q;
   logic                               step_pending_q;
+  logic                               bound_q;  // phase term held at the bound
+  logic                               bound_neg_q;  // held at -B
 
   // ===========================================================================
   // Slave port and event buffers
@@ -207,6 +210,86 @@ module wtt_servo
   assign hold_freq_mag = slave_ddmtd.freq[FreqWidth-1] ? ~slave_ddmtd.freq + 1'b1
                                                        : slave_ddmtd.freq;
 
+  // ===========================================================================
+  // PHASE entry: abs(FREQ_ERROR) < ENTRY_THRESH when the record arrives
+  // ===========================================================================
+
+  // freq_error_mag_q is abs(FREQ_ERROR) in every cycle: it is loaded with the
+  // FREQ_ERROR register. A record is judged in its arrival cycle against the
+  // registered value, so a frequency update of the same cycle is not seen.
+  // The flag travels with the record into the work buffer as the record does.
+  logic [HalfWidth-1:0] freq_error_mag_q;
+  logic                 rec_entry_q;
+  logic                 work_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_error_mag_q <= '0;
+    end else if (slave_update) begin
+      freq_error_mag_q <= hold_freq_mag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_entry_q  <= 1'b0;
+      work_entry_q <= 1'b0;
+    end else begin
+      if (xchg_servo_rec_valid) begin
+        rec_entry_q <= freq_error_mag_q < regs_servo_cfg.entry_thresh;
+      end
+      if (rec_take && regs_servo_en) begin
+        work_entry_q <= rec_entry_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Aid error e = clamp(y + h x BOUND_FREQ, -2^31, 2^31 - 1)
+  // ===========================================================================
+
+  // SEQ_FRQ_MAG: the low 32 bits and the carry, one 32-bit add. SEQ_FRQ_CMP:
+  // the two bits above from the carry, the clamp and the magnitude, one
+  // 32-bit increment.
+  logic                 aid_sel;
+  logic [HalfWidth:0]   aid_sum;
+  logic [HalfWidth:0]   aid_sum_q;
+  logic [1:0]           aid_top;
+  logic                 aid_high;
+  logic                 aid_low;
+  logic                 aid_neg;
+  logic [HalfWidth-1:0] aid_mag;
+
+  assign aid_sel = (state_q == SERVO_PHASE) && bound_q;
+  assign aid_sum = {1'b0, frq_work_q}
+                 + {1'b0, bound_neg_q ? ~regs_servo_cfg.bound_freq : regs_servo_cfg.bound_freq}
+                 + (HalfWidth + 1)'(bound_neg_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aid_sum_q <= '0;
+    end else if (seq_q == SEQ_FRQ_MAG) begin
+      aid_sum_q <= aid_sum;
+    end
+  end
+
+  // bits 33:32 of the 34-bit sum of sext(y) and +-BOUND_FREQ
+  assign aid_top  = {frq_neg_q, frq_neg_q} + {bound_neg_q, bound_neg_q} + 2'(aid_sum_q[HalfWidth]);
+  assign aid_high = !aid_top[1] && ((aid_top[0]) || aid_sum_q[HalfWidth-1]);
+  assign aid_low  = aid_top[1] && (!aid_top[0] || !aid_sum_q[HalfWidth-1]);
+  assign aid_neg  = aid_top[1];
+  always_comb begin
+    if (aid_high) begin
+      aid_mag = ErrorMagMax - 1'b1;
+    end else if (aid_low) begin
+      aid_mag = ErrorMagMax;
+    end else if (aid_neg) begin
+      aid_mag = ~aid_sum_q[HalfWidth-1:0] + 1'b1;
+    end else begin
+      aid_mag = aid_sum_q[HalfWidth-1:0];
+    end
+  end
+
   // compare flags of the operation in progress
   logic                 below_lock_q;
   logic                 above_unlock_q;
@@ -236,7 +319,10 @@ module wtt_servo
   logic                       calc_done;
   logic      [IntegWidth-1:0] calc_integ_result;
   logic      [IntegWidth-1:0] calc_out_result;
+  logic                       calc_at_bound;
+  logic                       calc_bound_neg;
   logic                       calc_phase_q;
+  logic                       calc_aid_q;
   logic                       calc_unlock_q;
 
   wtt_servo_calc #(
@@ -251,10 +337,16 @@ module wtt_servo
       .servo_calc_kp       (calc_kp),
       .servo_calc_ki       (calc_ki),
       .servo_calc_integ    (calc_integ),
+      .servo_calc_bound_en (calc_phase_q),
+      .servo_calc_aid      (calc_aid_q),
+      .servo_calc_aid_neg  (bound_neg_q),
+      .servo_calc_bound    (regs_servo_cfg.phase_bound),
       .calc_servo_busy     (calc_busy),
       .calc_servo_done     (calc_done),
       .calc_servo_integ    (calc_integ_result),
-      .calc_servo_out      (calc_out_result)
+      .calc_servo_out      (calc_out_result),
+      .calc_servo_at_bound (calc_at_bound),
+      .calc_servo_bound_neg(calc_bound_neg)
   );
 
   assign calc_kp    = calc_phase_q ? regs_servo_cfg.phase_kp : regs_servo_cfg.freq_kp;
@@ -322,16 +414,23 @@ module wtt_servo
   assign freq_decide = (seq_q == SEQ_FRQ_DECIDE);
 
   // record in STEP or PHASE
-  // STEP steps on every record outside PHASE_THRESH, not only on a large one,
-  // so that the phase loop never starts on an offset that its proportional
-  // term would turn into a frequency error beyond the DDMTD's fine-phase range.
+  // STEP acts only on a record at an allowed entry (abs(FREQ_ERROR) below
+  // ENTRY_THRESH when the record arrived): a large one steps, any other
+  // enters PHASE as its first phase update. PHASE steps after step_run large
+  // records.
+  logic record_in_phase;
+  logic record_counts;
+
   assign large_next = large_q_flag ? count_up(large_q) : '0;
-  assign record_step = record_decide && ((state_q == SERVO_STEP) ? !below_lock_q
+  assign record_in_phase = record_decide && (state_q == SERVO_PHASE);
+  assign record_step = record_decide && ((state_q == SERVO_STEP) ? work_entry_q && large_q_flag
                                          : large_q_flag && run_reached(
       large_next, regs_servo_cfg.step_run
   ));
-  assign record_to_phase = record_decide && (state_q == SERVO_STEP) && below_lock_q;
-  assign record_update = record_decide && ((state_q == SERVO_STEP) ? below_lock_q : !large_q_flag);
+  assign record_to_phase = record_decide && (state_q == SERVO_STEP) && work_entry_q
+                         && !large_q_flag;
+  assign record_update = record_to_phase || (record_in_phase && !large_q_flag);
+  assign record_counts = record_to_phase || record_in_phase;
   assign phase_ok_next = below_lock_q ? count_up(record_to_phase ? '0 : phase_ok_q) : '0;
   assign phase_bad_next = above_unlock_q ? count_up(phase_bad_q) : '0;
 
@@ -347,12 +446,18 @@ module wtt_servo
       freq_bad_next, regs_servo_cfg.unlock_run
   );
 
+  // A frequency update in PHASE with the bound flag set makes an aid step. An
+  // unlock it reaches then acts when the step is done, as in STEP.
+  logic unlock_phase_now;
+
+  assign unlock_phase_now = freq_unlock_reached && (state_q == SERVO_PHASE) && !bound_q;
+
   assign counters_clear = !regs_servo_en || go_link_hold || go_missed_hold || go_hold_exit
                         || (seq_q == SEQ_HOLD_DECIDE) || (record_step && state_q == SERVO_PHASE)
                         || freq_lock_reached
                         || (seq_q == SEQ_STEP_WAIT && tb_servo_step_done)
                         || (seq_q == SEQ_CALC && calc_done && calc_unlock_q)
-                        || (freq_unlock_reached && state_q == SERVO_PHASE);
+                        || unlock_phase_now;
   assign missed_reset = go_record && rec_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -408,8 +513,8 @@ module wtt_servo
     end else if (seq_q == SEQ_FRQ_CMP) begin
       below_lock_q   <= mag_low_word < regs_servo_cfg.freq_thresh;
       above_unlock_q <= mag_low_word > regs_servo_cfg.freq_unlock_thresh;
-      error_neg_q    <= frq_neg_q;
-      error_mag_q    <= mag_low_word;
+      error_neg_q    <= aid_sel ? aid_neg : frq_neg_q;
+      error_mag_q    <= aid_sel ? aid_mag : mag_low_word;
     end
   end
 
@@ -427,18 +532,22 @@ module wtt_servo
 
   // datapath start
   assign calc_start = (record_update && !record_step)
-                    || (freq_decide && ((state_q == SERVO_FREQ) || (state_q == SERVO_STEP)));
+                    || (freq_decide && ((state_q == SERVO_FREQ) || (state_q == SERVO_STEP)
+                                        || aid_sel));
   assign calc_integ = (record_to_phase) ? out_q : integ_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       calc_phase_q  <= 1'b0;
+      calc_aid_q    <= 1'b0;
       calc_unlock_q <= 1'b0;
     end else if (seq_q == SEQ_REC_CMP) begin
       calc_phase_q  <= 1'b1;
+      calc_aid_q    <= 1'b0;
       calc_unlock_q <= 1'b0;
     end else if (seq_q == SEQ_FRQ_CMP) begin
       calc_phase_q  <= 1'b0;
+      calc_aid_q    <= aid_sel;
       calc_unlock_q <= 1'b0;
     end else if (freq_decide) begin
       calc_unlock_q <= freq_unlock_reached;
@@ -531,7 +640,7 @@ module wtt_servo
       if (freq_decide && (state_q == SERVO_STEP || state_q == SERVO_PHASE)) begin
         freq_bad_q <= freq_bad_next;
       end
-      if (record_decide) begin
+      if (record_counts) begin
         large_q    <= record_to_phase ? '0 : large_next;
         phase_ok_q <= phase_ok_next;
         if (phase_lock_q && !record_to_phase) begin
@@ -601,7 +710,7 @@ module wtt_servo
         phase_lock_q <= 1'b0;
         state_q      <= SERVO_FREQ;
       end
-      if (freq_unlock_reached && state_q == SERVO_PHASE) begin
+      if (unlock_phase_now) begin
         freq_lock_q  <= 1'b0;
         phase_lock_q <= 1'b0;
         state_q      <= SERVO_FREQ;
@@ -614,7 +723,7 @@ module wtt_servo
       if (record_step) begin
         state_q      <= SERVO_STEP;
         phase_lock_q <= 1'b0;
-      end else if (record_decide) begin
+      end else if (record_counts) begin
         if (run_reached(phase_ok_next, regs_servo_cfg.phase_lock_run)) begin
           phase_lock_q <= 1'b1;
         end
@@ -635,7 +744,7 @@ module wtt_servo
 
   assign enter_hold             = go_link_hold || go_missed_hold;
   assign enter_phase_after_step = (seq_q == SEQ_STEP_WAIT) && tb_servo_step_done;
-  assign unlock_to_freq_phase   = freq_unlock_reached && (state_q == SERVO_PHASE);
+  assign unlock_to_freq_phase   = unlock_phase_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -666,9 +775,24 @@ module wtt_servo
         out_q      <= calc_out_result;
         dac_word_q <= calc_out_result[IntegWidth-1:IntegFracWidth];
         dac_load_q <= 1'b1;
-      end else if (enter_phase_after_step || unlock_to_freq_phase) begin
+      end else if (enter_phase_after_step || unlock_to_freq_phase || record_to_phase) begin
         integ_q <= out_q;
       end
+    end
+  end
+
+  // Bound flag: set or cleared by each phase step, kept by an aid step,
+  // clear outside PHASE and so on every entry to PHASE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_q     <= 1'b0;
+      bound_neg_q <= 1'b0;
+    end else if (!regs_servo_en || (state_q != SERVO_PHASE)) begin
+      bound_q     <= 1'b0;
+      bound_neg_q <= 1'b0;
+    end else if (seq_q == SEQ_CALC && calc_done && calc_phase_q) begin
+      bound_q     <= calc_at_bound;
+      bound_neg_q <= calc_bound_neg;
     end
   end
 
@@ -703,6 +827,7 @@ module wtt_servo
   assign servo_regs_status.holdover   = state_q == SERVO_HOLDOVER;
   assign servo_regs_status.rail_high  = dac_word_q == DacMax;
   assign servo_regs_status.rail_low   = dac_word_q == '0;
+  assign servo_regs_status.at_bound   = bound_q && (state_q == SERVO_PHASE);
   assign servo_regs_status.dac_word   = dac_word_q;
   assign servo_regs_status.integrator = integ_q[IntegWidth-1:IntegWidth-32];
   assign servo_regs_status.freq_error = freq_error_q;

@@ -1,5 +1,5 @@
 // =============================================================================
-// wtt_servo_calc.sv : servo PI update with anti-windup
+// wtt_servo_calc.sv : servo PI update with anti-windup and the phase-term bound
 // =============================================================================
 
 module wtt_servo_calc
@@ -16,10 +16,18 @@ module wtt_servo_calc
     input  wtt_gain_t                  servo_calc_kp,
     input  wtt_gain_t                  servo_calc_ki,
     input  logic      [IntegWidth-1:0] servo_calc_integ,
+    // phase step: the phase term is held at +-bound x 2^16 when it is larger
+    input  logic                       servo_calc_bound_en,
+    // aid step: the phase term is bound x 2^16 with the sign below
+    input  logic                       servo_calc_aid,
+    input  logic                       servo_calc_aid_neg,
+    input  logic      [          15:0] servo_calc_bound,
     output logic                       calc_servo_busy,
     output logic                       calc_servo_done,
     output logic      [IntegWidth-1:0] calc_servo_integ,
-    output logic      [IntegWidth-1:0] calc_servo_out
+    output logic      [IntegWidth-1:0] calc_servo_out,
+    output logic                       calc_servo_at_bound,
+    output logic                       calc_servo_bound_neg
 );
 
   // ===========================================================================
@@ -58,28 +66,40 @@ module wtt_servo_calc
   // ===========================================================================
 
   calc_state_e                  state_q;
-  logic                         neg_q;
+  logic                         neg_q;  // sign of the error and of dI
+  logic                         prop_neg_q;  // sign of P
   logic        [  MagWidth-1:0] mag_q;
   wtt_gain_t                    kp_q;
   wtt_gain_t                    ki_q;
   logic        [IntegWidth-1:0] integ_q;
+  logic                         bound_en_q;
+  logic                         aid_q;
+  logic        [          15:0] bound_q;
   logic                         accept;
 
   assign accept = servo_calc_start && (state_q == CALC_IDLE) && !servo_calc_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      neg_q   <= 1'b0;
-      mag_q   <= '0;
-      kp_q    <= '0;
-      ki_q    <= '0;
-      integ_q <= '0;
+      neg_q      <= 1'b0;
+      prop_neg_q <= 1'b0;
+      mag_q      <= '0;
+      kp_q       <= '0;
+      ki_q       <= '0;
+      integ_q    <= '0;
+      bound_en_q <= 1'b0;
+      aid_q      <= 1'b0;
+      bound_q    <= '0;
     end else if (accept) begin
-      neg_q   <= servo_calc_error_neg;
-      mag_q   <= servo_calc_error_mag;
-      kp_q    <= servo_calc_kp;
-      ki_q    <= servo_calc_ki;
-      integ_q <= servo_calc_integ;
+      neg_q      <= servo_calc_error_neg;
+      prop_neg_q <= servo_calc_aid ? servo_calc_aid_neg : servo_calc_error_neg;
+      mag_q      <= servo_calc_error_mag;
+      kp_q       <= servo_calc_kp;
+      ki_q       <= servo_calc_ki;
+      integ_q    <= servo_calc_integ;
+      bound_en_q <= servo_calc_bound_en && !servo_calc_aid;
+      aid_q      <= servo_calc_aid;
+      bound_q    <= servo_calc_bound;
     end
   end
 
@@ -136,8 +156,34 @@ module wtt_servo_calc
   assign ki_term = (ki_shifted >= ProdWidth'(TermLimit)) ? TermLimit : SumWidth'(ki_shifted);
   assign kp_term = (kp_shifted >= ProdWidth'(TermLimit)) ? TermLimit : SumWidth'(kp_shifted);
 
+  // ===========================================================================
+  // Bound of the phase term, B = bound x 2^16
+  // ===========================================================================
+
+  // The terms are registered in CALC_SCALE. The bound compare runs in
+  // CALC_SUM_LOW on the registered P0 and is registered; in CALC_SUM_HIGH a
+  // held step replaces P by B and dI by 0, and I + dI by I, so the step costs
+  // no extra cycle. The compare of the 37-bit P0 against B, whose low 16 bits
+  // are zero, is one 16-bit compare.
   logic [SumWidth-1:0] delta_mag_q;
   logic [SumWidth-1:0] prop_mag_q;
+  logic [SumWidth-1:0] bound_term;
+  logic                prop_above_bound;
+  logic                over_q;
+
+  assign bound_term = {{(SumWidth - 32) {1'b0}}, bound_q, 16'd0};
+  assign prop_above_bound = (prop_mag_q[SumWidth-1:32] != '0) || (prop_mag_q[31:16] > bound_q)
+                          || ((prop_mag_q[31:16] == bound_q) && (prop_mag_q[15:0] != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      over_q <= 1'b0;
+    end else if (accept) begin
+      over_q <= 1'b0;
+    end else if (state_q == CALC_SUM_LOW) begin
+      over_q <= bound_en_q && prop_above_bound;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +191,10 @@ module wtt_servo_calc
       prop_mag_q  <= '0;
     end else if (state_q == CALC_SCALE) begin
       delta_mag_q <= ki_term;
-      prop_mag_q  <= kp_term;
+      prop_mag_q  <= aid_q ? bound_term : kp_term;
+    end else if (state_q == CALC_SUM_HIGH && over_q) begin
+      delta_mag_q <= '0;
+      prop_mag_q  <= bound_term;
     end
   end
 
@@ -192,10 +241,17 @@ module wtt_servo_calc
   end
 
   // subtract as add of the complement with carry in; the upper rail limit is
-  // MaxI - P and the lower one -P, both from the magnitude of P
+  // MaxI - P and the lower one -P, both from the magnitude of P. dI has the
+  // sign of the error and P its own sign (they differ only in an aid step).
   logic add_subtract;
 
-  assign add_subtract = (state_q == CALC_LIMIT_LOW || state_q == CALC_LIMIT_HIGH) ? !neg_q : neg_q;
+  always_comb begin
+    unique case (state_q)
+      CALC_SUM_LOW, CALC_SUM_HIGH:     add_subtract = neg_q;
+      CALC_LIMIT_LOW, CALC_LIMIT_HIGH: add_subtract = !prop_neg_q;
+      default:                         add_subtract = prop_neg_q;
+    endcase
+  end
   assign add_y_signed = add_subtract ? ~add_y : add_y;
   assign add_low_sum  = {1'b0, add_x[HalfWidth-1:0]} + {1'b0, add_y_signed[HalfWidth-1:0]}
                       + (HalfWidth + 1)'(add_subtract);
@@ -216,7 +272,8 @@ module wtt_servo_calc
     end else if (state_q == CALC_SUM_LOW) begin
       sum_q[HalfWidth-1:0] <= add_low_sum[HalfWidth-1:0];
     end else if (state_q == CALC_SUM_HIGH) begin
-      sum_q[SumWidth-1:HalfWidth] <= add_high_sum;
+      // a held step keeps I: I + 0
+      sum_q <= over_q ? SumWidth'(integ_q) : {add_high_sum, sum_q[HalfWidth-1:0]};
     end
   end
 
@@ -341,15 +398,19 @@ module wtt_servo_calc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      calc_servo_done  <= 1'b0;
-      calc_servo_out   <= '0;
-      calc_servo_integ <= '0;
+      calc_servo_done      <= 1'b0;
+      calc_servo_out       <= '0;
+      calc_servo_integ     <= '0;
+      calc_servo_at_bound  <= 1'b0;
+      calc_servo_bound_neg <= 1'b0;
     end else begin
       calc_servo_done <= 1'b0;
       if (state_q == CALC_FINAL && !servo_calc_flush) begin
-        calc_servo_done  <= 1'b1;
-        calc_servo_out   <= clamp_integ(out_sum_q);
-        calc_servo_integ <= integ_next_q;
+        calc_servo_done      <= 1'b1;
+        calc_servo_out       <= clamp_integ(out_sum_q);
+        calc_servo_integ     <= integ_next_q;
+        calc_servo_at_bound  <= over_q;
+        calc_servo_bound_neg <= prop_neg_q;
       end
     end
   end

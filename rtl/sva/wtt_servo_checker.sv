@@ -22,9 +22,14 @@ module wtt_servo_checker
     input logic                              servo_tb_step_valid,
     input logic                              tb_servo_step_done,
     input logic                              tb_servo_step_refused,
-    input logic             [          31:0] cfg_phase_thresh,
     input logic             [          31:0] cfg_freq_unlock_thresh,
+    input logic             [          31:0] cfg_step_thresh,
+    input logic             [          31:0] cfg_entry_thresh,
     input logic             [           7:0] cfg_unlock_run,
+    input logic                              xchg_servo_rec_valid,
+    input logic                              rec_take,
+    input wtt_freq_t                         freq_error,
+    input logic                              at_bound,
     input logic                              work_wide,
     input wtt_interval_t                     work_offset,
     input wtt_freq_t                         frq_work_q,
@@ -34,6 +39,8 @@ module wtt_servo_checker
     input logic             [IntegWidth-1:0] calc_out_result,
     input logic             [IntegWidth-1:0] calc_operand_integ,
     input logic                              calc_operand_neg,
+    input logic                              calc_operand_prop_neg,
+    input logic             [          15:0] calc_operand_bound,
     input logic             [          39:0] calc_delta_mag,
     input logic             [          39:0] calc_prop_mag
 );
@@ -76,12 +83,33 @@ module wtt_servo_checker
   // ===========================================================================
 
   // record offset as the compare saw it, two cycles before the state moves
-  logic record_inside;
+  logic record_not_large;
   logic freq_above_unlock;
 
-  assign record_inside = !work_wide && (work_offset != {1'b1, {(IntervalWidth - 1) {1'b0}}})
-                       && ((work_offset[IntervalWidth-1] ? -work_offset : work_offset)
-                           < wtt_interval_t'(cfg_phase_thresh));
+  assign record_not_large = !work_wide && (work_offset != {1'b1, {(IntervalWidth - 1) {1'b0}}})
+                          && ((work_offset[IntervalWidth-1] ? -work_offset : work_offset)
+                              <= wtt_interval_t'(cfg_step_thresh));
+
+  // entry allowed: abs(FREQ_ERROR) < ENTRY_THRESH in the record's arrival
+  // cycle, carried with the record into the work buffer
+  logic rec_entry_q;
+  logic work_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_entry_q  <= 1'b0;
+      work_entry_q <= 1'b0;
+    end else begin
+      if (xchg_servo_rec_valid) begin
+        rec_entry_q <= (freq_error[FreqWidth-1] ? -longint'(signed'(freq_error))
+                                                : longint'(freq_error))
+                     < longint'(cfg_entry_thresh);
+      end
+      if (rec_take && regs_servo_en) begin
+        work_entry_q <= rec_entry_q;
+      end
+    end
+  end
   assign freq_above_unlock = (frq_work_q[FreqWidth-1] ? -longint'(signed'(frq_work_q))
                                                       : longint'(frq_work_q))
                            > longint'(cfg_freq_unlock_thresh);
@@ -93,15 +121,18 @@ module wtt_servo_checker
       state_q
   ) == SERVO_STEP);
 
-  // PHASE starts after a step, or on a record inside PHASE_THRESH
-  a_phase_entry_inside :
+  // PHASE starts after a step, or on a record that is not large at an
+  // allowed entry
+  a_phase_entry_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == SERVO_PHASE && $past(
       state_q
   ) == SERVO_STEP |-> $past(
       tb_servo_step_done
-  ) || $past(
-      record_inside, 2
-  ));
+  ) || ($past(
+      record_not_large, 2
+  ) && $past(
+      work_entry_q
+  )));
 
   // back to FREQ from PHASE only at the end of a run above FREQ_UNLOCK
   a_phase_to_freq_unlock :
@@ -132,9 +163,12 @@ module wtt_servo_checker
   always_comb begin
     if (calc_operand_neg) begin
       integ_target = clamp_integ(integ_before - longint'(calc_delta_mag));
-      out_expected = clamp_integ(integ_after - longint'(calc_prop_mag));
     end else begin
       integ_target = clamp_integ(integ_before + longint'(calc_delta_mag));
+    end
+    if (calc_operand_prop_neg) begin
+      out_expected = clamp_integ(integ_after - longint'(calc_prop_mag));
+    end else begin
       out_expected = clamp_integ(integ_after + longint'(calc_prop_mag));
     end
   end
@@ -170,6 +204,34 @@ module wtt_servo_checker
 
   a_load_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) dac_load |=> !dac_load);
+
+  // ===========================================================================
+  // Bound of the phase term
+  // ===========================================================================
+
+  // In PHASE abs(W - I) <= PHASE_BOUND x 2^16 after every step, except where
+  // W sits at a rail. The bound is the one the last step used, so that a
+  // PHASE_BOUND written between steps does not count until the next step.
+  longint step_bound_q;
+  longint word_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_bound_q <= 0;
+    end else if (calc_done) begin
+      step_bound_q <= longint'(calc_operand_bound) <<< 16;
+    end
+  end
+
+  assign word_gap = longint'(out_q) - longint'(integ_q);
+
+  a_phase_term_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == SERVO_PHASE && longint'(out_q) != 0 && longint'(out_q) != IntegMax
+    |-> (word_gap < 0 ? -word_gap : word_gap) <= step_bound_q);
+
+  a_at_bound_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) at_bound |-> state_q == SERVO_PHASE);
 
   // checked from the second reset cycle, once the flops have been reset
   a_word_nominal_in_reset :
@@ -213,9 +275,14 @@ bind wtt_servo wtt_servo_checker #(
     .servo_tb_step_valid   (servo_tb_step_valid),
     .tb_servo_step_done    (tb_servo_step_done),
     .tb_servo_step_refused (tb_servo_step_refused),
-    .cfg_phase_thresh      (regs_servo_cfg.phase_thresh),
     .cfg_freq_unlock_thresh(regs_servo_cfg.freq_unlock_thresh),
+    .cfg_step_thresh       (regs_servo_cfg.step_thresh),
+    .cfg_entry_thresh      (regs_servo_cfg.entry_thresh),
     .cfg_unlock_run        (regs_servo_cfg.unlock_run),
+    .xchg_servo_rec_valid  (xchg_servo_rec_valid),
+    .rec_take              (rec_take),
+    .freq_error            (freq_error_q),
+    .at_bound              (servo_regs_status.at_bound),
     .work_wide             (work_wide),
     .work_offset           (work_offset),
     .frq_work_q            (frq_work_q),
@@ -225,6 +292,8 @@ bind wtt_servo wtt_servo_checker #(
     .calc_out_result       (calc_out_result),
     .calc_operand_integ    (u_calc.integ_q),
     .calc_operand_neg      (u_calc.neg_q),
+    .calc_operand_prop_neg (u_calc.prop_neg_q),
+    .calc_operand_bound    (u_calc.bound_q),
     .calc_delta_mag        (u_calc.delta_mag_q),
     .calc_prop_mag         (u_calc.prop_mag_q)
 );
