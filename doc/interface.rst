@@ -1565,8 +1565,8 @@ clamped to a rail.
 
 A coarse record in PHASE sets the recovery flag, and the next valid
 record clears it. While it is set, every frequency update in PHASE makes a
-recovery step instead of an aid step: the frequency loop step of FREQ
-(e = y, FREQ_KP and FREQ_KI), which also clears the bound flag. A coarse
+recovery step instead of an aid step: the loop step with e = y,
+dI = mul(FREQ_KI, y) and P = 0, which also clears the bound flag. A coarse
 record means that the clocks have drifted beyond the fine-phase range, for
 example through the aid's noise at the bound or a master frequency change
 larger than BOUND_FREQ, and the recovery step brings the local clock back

@@ -80,6 +80,7 @@ module wtt_servo
   logic                               servo_en_q;
   logic                               step_pending_q;
   logic                               bound_q;  // phase term held at the bound
+  logic                               recover_q;  // coarse record since the last valid one
   logic                               bound_neg_q;  // held at -B
 
   // ===========================================================================
@@ -252,15 +253,15 @@ module wtt_servo
   // the two bits above from the carry, the clamp and the magnitude, one
   // 32-bit increment.
   logic                 aid_sel;
-  logic [HalfWidth:0]   aid_sum;
-  logic [HalfWidth:0]   aid_sum_q;
-  logic [1:0]           aid_top;
+  logic [  HalfWidth:0] aid_sum;
+  logic [  HalfWidth:0] aid_sum_q;
+  logic [          1:0] aid_top;
   logic                 aid_high;
   logic                 aid_low;
   logic                 aid_neg;
   logic [HalfWidth-1:0] aid_mag;
 
-  assign aid_sel = (state_q == SERVO_PHASE) && bound_q;
+  assign aid_sel = (state_q == SERVO_PHASE) && bound_q && !recover_q;
   assign aid_sum = {1'b0, frq_work_q}
                  + {1'b0, bound_neg_q ? ~regs_servo_cfg.bound_freq : regs_servo_cfg.bound_freq}
                  + (HalfWidth + 1)'(bound_neg_q);
@@ -323,6 +324,7 @@ module wtt_servo
   logic                       calc_bound_neg;
   logic                       calc_phase_q;
   logic                       calc_aid_q;
+  logic                       calc_recover_q;
   logic                       calc_unlock_q;
 
   wtt_servo_calc #(
@@ -349,8 +351,9 @@ module wtt_servo
       .calc_servo_bound_neg(calc_bound_neg)
   );
 
-  assign calc_kp    = calc_phase_q ? regs_servo_cfg.phase_kp : regs_servo_cfg.freq_kp;
-  assign calc_ki    = calc_phase_q ? regs_servo_cfg.phase_ki : regs_servo_cfg.freq_ki;
+  assign calc_kp    = calc_phase_q ? regs_servo_cfg.phase_kp
+                    : calc_recover_q ? '0 : regs_servo_cfg.freq_kp;
+  assign calc_ki = calc_phase_q ? regs_servo_cfg.phase_ki : regs_servo_cfg.freq_ki;
   assign calc_flush = !regs_servo_en;
 
   // ===========================================================================
@@ -411,7 +414,7 @@ module wtt_servo
   logic                above_freq_unlock;
 
   assign record_decide = (seq_q == SEQ_REC_DECIDE);
-  assign freq_decide = (seq_q == SEQ_FRQ_DECIDE);
+  assign freq_decide   = (seq_q == SEQ_FRQ_DECIDE);
 
   // record in STEP or PHASE
   // STEP acts only on a record at an allowed entry (abs(FREQ_ERROR) below
@@ -446,11 +449,14 @@ module wtt_servo
       freq_bad_next, regs_servo_cfg.unlock_run
   );
 
-  // A frequency update in PHASE with the bound flag set makes an aid step. An
-  // unlock it reaches then acts when the step is done, as in STEP.
+  // A frequency update in PHASE with the recovery or the bound flag set makes
+  // a recovery or an aid step. An unlock it reaches then acts when the step is
+  // done, as in STEP.
+  logic phase_freq_step;
   logic unlock_phase_now;
 
-  assign unlock_phase_now = freq_unlock_reached && (state_q == SERVO_PHASE) && !bound_q;
+  assign phase_freq_step = (state_q == SERVO_PHASE) && (bound_q || recover_q);
+  assign unlock_phase_now = freq_unlock_reached && (state_q == SERVO_PHASE) && !phase_freq_step;
 
   assign counters_clear = !regs_servo_en || go_link_hold || go_missed_hold || go_hold_exit
                         || (seq_q == SEQ_HOLD_DECIDE) || (record_step && state_q == SERVO_PHASE)
@@ -533,22 +539,25 @@ module wtt_servo
   // datapath start
   assign calc_start = (record_update && !record_step)
                     || (freq_decide && ((state_q == SERVO_FREQ) || (state_q == SERVO_STEP)
-                                        || aid_sel));
+                                        || phase_freq_step));
   assign calc_integ = (record_to_phase) ? out_q : integ_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      calc_phase_q  <= 1'b0;
-      calc_aid_q    <= 1'b0;
-      calc_unlock_q <= 1'b0;
+      calc_phase_q   <= 1'b0;
+      calc_aid_q     <= 1'b0;
+      calc_recover_q <= 1'b0;
+      calc_unlock_q  <= 1'b0;
     end else if (seq_q == SEQ_REC_CMP) begin
-      calc_phase_q  <= 1'b1;
-      calc_aid_q    <= 1'b0;
-      calc_unlock_q <= 1'b0;
+      calc_phase_q   <= 1'b1;
+      calc_aid_q     <= 1'b0;
+      calc_recover_q <= 1'b0;
+      calc_unlock_q  <= 1'b0;
     end else if (seq_q == SEQ_FRQ_CMP) begin
-      calc_phase_q  <= 1'b0;
-      calc_aid_q    <= aid_sel;
-      calc_unlock_q <= 1'b0;
+      calc_phase_q   <= 1'b0;
+      calc_aid_q     <= aid_sel;
+      calc_recover_q <= (state_q == SERVO_PHASE) && recover_q;
+      calc_unlock_q  <= 1'b0;
     end else if (freq_decide) begin
       calc_unlock_q <= freq_unlock_reached;
     end
@@ -793,6 +802,24 @@ module wtt_servo
     end else if (seq_q == SEQ_CALC && calc_done && calc_phase_q) begin
       bound_q     <= calc_at_bound;
       bound_neg_q <= calc_bound_neg;
+    end else if (seq_q == SEQ_CALC && calc_done && !calc_aid_q) begin
+      bound_q     <= 1'b0;
+      bound_neg_q <= 1'b0;
+    end
+  end
+
+  // Recovery flag: a coarse record in PHASE means the clocks left the
+  // fine-phase range, so frequency updates run the frequency loop until a
+  // valid record comes back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_q <= 1'b0;
+    end else if (!regs_servo_en || (state_q != SERVO_PHASE)) begin
+      recover_q <= 1'b0;
+    end else if (missed_by_record) begin
+      recover_q <= 1'b1;
+    end else if (go_record && rec_valid) begin
+      recover_q <= 1'b0;
     end
   end
 

@@ -150,9 +150,7 @@ def check_updates(rows, params, rep):
                 starts = (term, 0.0) if restart else (term,)
                 options += [("phase", phase_law(base, pending, t)) for t in starts]
             if recover or due_recovery:
-                p_freq = fkp * r.freq_error
-                options.append(("recovery", (base - term + fki * r.freq_error + p_freq,
-                                             p_freq, 0)))
+                options.append(("recovery", (base - term + fki * r.freq_error, 0.0, 0)))
             elif flag:
                 e = clamp31(r.freq_error + flag * params.bound_freq)
                 options.append(("aid", (base - term + fki * e + flag * bound, term, flag)))

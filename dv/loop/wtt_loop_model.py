@@ -302,8 +302,7 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
                     y = int(-kc * ((w_fixed[r] >> 16) - w_eq) + (y_noise[r] if params.freq_noise
                                                                    else 0.0))
                     if recovering:
-                        integ[r], w_fixed[r] = pi_fixed(integ[r], params.freq_kp,
-                                                        params.freq_ki, y)
+                        integ[r], w_fixed[r] = pi_fixed(integ[r], (0, 0), params.freq_ki, y)
                         flags[r] = 0
                     else:
                         integ[r], w_fixed[r] = aid_fixed(integ[r], params.freq_ki, y, flags[r],
@@ -311,7 +310,7 @@ def simulate_phase(params, x0, w0, w_eq, steps, noise_lsb, rng, fixed=False, noi
             elif recovering:
                 y = -kc * (w - w_eq) + y_noise
                 integ = np.clip(integ + fki * y, 0.0, DAC_MAX)
-                w = np.clip(integ + fkp * y, 0.0, DAC_MAX)
+                w = integ
                 flag = np.zeros(runs)
             else:
                 y = -kc * (w - w_eq) + y_noise

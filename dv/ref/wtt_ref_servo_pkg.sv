@@ -259,7 +259,7 @@ package wtt_ref_servo_pkg;
     // Frequency loop step in PHASE after a coarse record
     function void recovery_step(logic signed [31:0] y);
       at_bound = 1'b0;
-      pi_update(cfg.freq_kp, cfg.freq_ki, longint'(y));
+      pi_update('0, cfg.freq_ki, longint'(y));
       cov[COV_RECOVERY_STEP]++;
     endfunction
 
