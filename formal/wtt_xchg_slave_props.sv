@@ -7,6 +7,8 @@ module wtt_xchg_slave_props
 #(
     parameter int unsigned Slots = 4,
     parameter int unsigned CountNumWidth = 3,
+    parameter int unsigned TimerWidth = 20,
+    parameter logic [TimerWidth-1:0] TimeoutLimit = '1,
     parameter int unsigned StampWidth = TimeWidth + EpochWidth + 1
 ) (
     input logic                                              clk,
@@ -26,6 +28,8 @@ module wtt_xchg_slave_props
     input logic          [CountNumWidth-1:0]                 unknown_seq_count,
     input logic          [CountNumWidth-1:0]                 slot_reuse_count,
     input logic          [        Slots-1:0]                 write1,
+    input logic          [        Slots-1:0]                 write4,
+    input logic          [        Slots-1:0][TimerWidth-1:0] timer_q,
     input logic                                              flush,
     input logic          [        Slots-1:0]                 slot_valid,
     input logic          [        Slots-1:0][          15:0] slot_seq,
@@ -132,6 +136,82 @@ module wtt_xchg_slave_props
 
     assign chk_t1_seq_ok[i] = !(chk_entry[i].valid && chk_entry[i].has_t1) ||
         (slot_seq[i] == chk_t1_seq_q[i]);
+  end
+
+  // ===========================================================================
+  // Number of the DELAY_RESP held as t4
+  // ===========================================================================
+
+  // The entry keeps the 16-bit number of whichever message it stored first,
+  // so a FOLLOW_UP and a DELAY_RESP of one entry carry the same number.
+  logic [Slots-1:0][15:0] chk_t4_seq_q;
+  logic [Slots-1:0]       chk_t4_seq_ok;
+  logic [Slots-1:0]       chk_pair_ok;
+  logic [Slots-1:0]       chk_has_t4;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_t4_seq
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_t4_seq_q[i] <= '0;
+      end else if (write4[i]) begin
+        chk_t4_seq_q[i] <= framer_slave_msg.seq;
+      end
+    end
+
+    assign chk_t4_seq_ok[i] = !(chk_entry[i].valid && chk_entry[i].has_t4) ||
+        (slot_seq[i] == chk_t4_seq_q[i]);
+    assign chk_has_t4[i] = chk_entry[i].valid && chk_entry[i].has_t4;
+    assign chk_pair_ok[i] = !(chk_entry[i].valid && chk_entry[i].has_t1 && chk_entry[i].has_t4) ||
+        (chk_t1_seq_q[i] == chk_t4_seq_q[i]);
+  end
+
+  // DELAY_RESP of another 16-bit number than the FOLLOW_UP held as t1, met by
+  // no flush, timeout or dispatch in its cycle
+  logic                       chk_resp_msg;
+  logic       [SlotWidth-1:0] chk_resp_slot;
+  chk_entry_t                 chk_resp_entry;
+  logic                       chk_resp_other;
+
+  assign chk_resp_msg = top_slave_run && framer_slave_msg_valid &&
+      (framer_slave_msg.kind == KIND_DELAY_RESP);
+  assign chk_resp_slot = framer_slave_msg.seq[SlotWidth-1:0];
+  assign chk_resp_entry = chk_entry[chk_resp_slot];
+  assign chk_resp_other = chk_resp_msg && !flush && chk_resp_entry.valid &&
+      !chk_resp_entry.ready && (timer_q[chk_resp_slot] > TimerWidth'(1)) &&
+      chk_resp_entry.has_t1 && chk_resp_entry.has_t3 && !chk_resp_entry.has_t4 &&
+      (slot_marker[chk_resp_slot] == framer_slave_msg.seq[MarkerWidth-1:0]) &&
+      (slot_seq[chk_resp_slot] != framer_slave_msg.seq);
+
+  // ===========================================================================
+  // Entry lifetime
+  // ===========================================================================
+
+  // Cycles since the entry opened. An entry that is not ready must be gone
+  // after TimeoutLimit cycles, whatever XCHG_TIMEOUT holds.
+  logic [Slots-1:0][TimerWidth-1:0] chk_age_q;
+  logic [Slots-1:0]                 chk_age_ok;
+  logic [Slots-1:0]                 chk_timer_sane;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_age
+    logic waiting;
+
+    assign waiting = chk_entry[i].valid && !chk_entry[i].ready;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_age_q[i] <= '0;
+      end else if (opened[i]) begin
+        chk_age_q[i] <= TimerWidth'(1);
+      end else if (waiting) begin
+        chk_age_q[i] <= chk_age_q[i] + 1'b1;
+      end
+    end
+
+    assign chk_age_ok[i] = !waiting || (chk_age_q[i] <= TimeoutLimit);
+    assign chk_timer_sane[i] = !waiting ||
+        (((TimerWidth + 1)'(chk_age_q[i]) + (TimerWidth + 1)'(timer_q[i]) <=
+          (TimerWidth + 1)'(TimeoutLimit) + 1'b1) &&
+         (chk_age_q[i] != '0) && ((timer_q[i] != '0) || (chk_age_q[i] == TimerWidth'(1))));
   end
 
   // ===========================================================================
@@ -308,6 +388,13 @@ module wtt_xchg_slave_props
       f_order_sane : assert (&chk_order_sane);
       // an entry with t1 carries that FOLLOW_UP's whole number
       f_record_seq : assert (&chk_t1_seq_ok);
+      // and one with t4 that DELAY_RESP's, so the two agree on 16 bits
+      f_resp_seq : assert (&chk_t4_seq_ok);
+      f_pair_seq : assert (&chk_pair_ok);
+      f_resp_counted : assert (!chk_resp_other || unknown_seq_count != '0);
+      // no entry waits longer than the timeout limit
+      f_timeout_limit : assert (&chk_age_ok);
+      f_timer_sane : assert (&chk_timer_sane);
       // SYNC stamp n and FOLLOW_UP n together give one entry and one DELAY_REQ
       f_same_cycle_entry : assert (!chk_same_q || chk_same_entry_ok);
       f_same_cycle_counts : assert (!chk_same_now || chk_same_counts_ok);
@@ -321,6 +408,8 @@ module wtt_xchg_slave_props
       f_cover_same_cycle_entry : cover (chk_same_q && chk_same_entry_ok);
       f_cover_same_cycle_stale : cover (chk_same_q && chk_same_stale_q && chk_same_entry_ok);
       f_cover_held_request : cover (chk_adopt_hit);
+      f_cover_resp_other : cover (chk_resp_other);
+      f_cover_resp_first : cover (|(write1 & chk_has_t4));
     end
   end
 `else
@@ -352,6 +441,21 @@ module wtt_xchg_slave_props
   a_record_seq :
   assert property (@(posedge clk) disable iff (!rst_n) &chk_t1_seq_ok);
 
+  a_resp_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_t4_seq_ok);
+
+  a_pair_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_pair_ok);
+
+  a_resp_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_resp_other |-> unknown_seq_count != '0);
+
+  a_timeout_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_age_ok);
+
+  a_timer_sane :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_timer_sane);
+
   a_same_cycle_entry :
   assert property (@(posedge clk) disable iff (!rst_n) chk_same_q |-> chk_same_entry_ok);
 
@@ -370,6 +474,12 @@ module wtt_xchg_slave_props
 
   c_held_request :
   cover property (@(posedge clk) disable iff (!rst_n) chk_adopt_hit);
+
+  c_resp_other :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_resp_other);
+
+  c_resp_first :
+  cover property (@(posedge clk) disable iff (!rst_n) |(write1 & chk_has_t4));
 `endif
 
   // verilator lint_on SYNCASYNCNET
@@ -378,7 +488,9 @@ endmodule
 
 bind wtt_xchg_slave wtt_xchg_slave_props #(
     .Slots        (Slots),
-    .CountNumWidth(CountNumWidth)
+    .CountNumWidth(CountNumWidth),
+    .TimerWidth   (TimerWidth),
+    .TimeoutLimit (TimeoutLimit)
 ) u_slave_props (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -397,6 +509,8 @@ bind wtt_xchg_slave wtt_xchg_slave_props #(
     .unknown_seq_count       (unknown_seq_count),
     .slot_reuse_count        (slot_reuse_count),
     .write1                  (write1),
+    .write4                  (write4),
+    .timer_q                 (timer_q),
     .flush                   (flush),
     .slot_valid              (slot_valid),
     .slot_seq                (slot_seq),

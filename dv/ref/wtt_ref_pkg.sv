@@ -147,6 +147,15 @@ package wtt_ref_pkg;
     return last_sent - 16'(back);
   endfunction
 
+  // Cycles from an entry's open to its timeout for an XCHG_TIMEOUT value
+  localparam logic [31:0] RefTimeoutLimit = 32'd983_040;
+
+  function automatic logic [31:0] ref_entry_timeout(logic [31:0] xchg_timeout);
+    if (xchg_timeout == 0) return 32'd1;
+    if (xchg_timeout > RefTimeoutLimit) return RefTimeoutLimit;
+    return xchg_timeout;
+  endfunction
+
   // Core word classes seen by the message receiver
   function automatic bit ref_is_core(logic [7:0] type_code);
     return type_code[7:4] == 4'hE;
