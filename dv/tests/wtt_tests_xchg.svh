@@ -869,9 +869,11 @@
       longint      timeout_fs;
       read_counts(1'b1, 0, c0);
       xg_next_sync(seq, idx);
-      // Frames from the moment the FOLLOW_UP has left until the DELAY_RESP has
+      // Frames from the moment the FOLLOW_UP has left until the DELAY_RESP
+      // has, with two IDLE words between frames, the least that lets a
+      // message header out
       xg_wait_tx(1'b0, KIND_FOLLOW_UP, seq, 0, 20_000, fs);
-      tr_set(0, 1000, 1'b1, 1);
+      tr_set(0, 1000, 1'b1, 2);
       timeout_fs = -1;
       resp_fs = -1;
       while (resp_fs < 0 && errors == 0) begin
