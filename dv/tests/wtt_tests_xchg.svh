@@ -869,9 +869,11 @@
       longint      timeout_fs;
       read_counts(1'b1, 0, c0);
       xg_next_sync(seq, idx);
-      // Frames from the moment the FOLLOW_UP has left until the DELAY_RESP has
+      // Frames from the moment the FOLLOW_UP has left until the DELAY_RESP
+      // has, with two IDLE words between frames, the least that lets a
+      // message header out
       xg_wait_tx(1'b0, KIND_FOLLOW_UP, seq, 0, 20_000, fs);
-      tr_set(0, 1000, 1'b1, 1);
+      tr_set(0, 1000, 1'b1, 2);
       timeout_fs = -1;
       resp_fs = -1;
       while (resp_fs < 0 && errors == 0) begin
@@ -1115,8 +1117,8 @@
       longint      rec_m;
       read_counts(1'b1, 0, c0);
       xg_next_sync(n, idx);
-      m = n + 16'h007E;
-      c = n + 16'h007C;
+      m = n - 16'h0082;
+      c = n - 16'h0084;
       if (xg_inject_exchange(idx, m) < 0) fail("no room for exchange m before SYNC n");
       xg_place_claim(n, c, t[0], 0);
       wait_cycles(6000);
@@ -1173,7 +1175,7 @@
       u_s.u_apb.wr(RegXchgTimeout, 32'(timeout));
       read_counts(1'b1, 0, c0);
       xg_next_sync(n, idx);
-      m = n + 16'h007E;
+      m = n - 16'h0082;
       if (xg_inject_exchange(idx, m) < 0) fail("no room for exchange m before SYNC n");
       wait_cycles(6000);
       read_counts(1'b1, 0, c1);
@@ -1226,7 +1228,7 @@
       longint      rec_n;
       read_counts(1'b1, 0, c0);
       xg_next_sync(n, idx);
-      c = n + 16'h007C;
+      c = n - 16'h0084;
       xg_place_claim(n, c, t != 1, offsets[t]);
       wait_cycles(6000);
       read_counts(1'b1, 0, c1);
