@@ -1159,7 +1159,7 @@ freed and counted.
 
 The epoch is 8 bits wide. The rules assume that it does not wrap while a
 stamp or message of the same epoch is still alive, that is, fewer than 256
-steps within XCHG_TIMEOUT.
+steps within an entry's timeout (section 11.4).
 
 11.4 Order Within a Cycle
 -------------------------
@@ -2266,8 +2266,8 @@ Counters are those of the port concerned (section 15.4).
 +---------------------------------------+---------------------------------------+------------------+
 | SYNC stamp of an old local epoch      | Dropped, no entry, no DELAY_REQ       | freed            |
 +---------------------------------------+---------------------------------------+------------------+
-| Exchange not complete within          | Entry freed                           | timeout          |
-| XCHG_TIMEOUT                          |                                       |                  |
+| Exchange not complete within its      | Entry freed                           | timeout          |
+| timeout (section 11.4)                |                                       |                  |
 +---------------------------------------+---------------------------------------+------------------+
 | Epochs of a complete entry do not     | Exchange discarded                    | epoch_bad        |
 | match                                 |                                       |                  |
