@@ -66,7 +66,251 @@ module wtt_unit_servo_tb
       .servo_regs_status         (status)
   );
 
-  wtt_ref_servo                model;
+
+  // ===========================================================================
+  // Model of section 13 as this bench checks it
+  // ===========================================================================
+
+  // The reference model of dv/ref is extended here with the rules that the
+  // Interface Specification, section 13, added for the bounded phase loop:
+  // the PHASE entry rule (abs(FREQ_ERROR) < ENTRY_THRESH) and the STEP rule on
+  // STEP_THRESH, the bound of the phase term (PHASE_BOUND), the aid step
+  // (BOUND_FREQ) and the bound flag. The methods below replace those of the
+  // reference model that these rules change; every other rule is the
+  // reference model's.
+  typedef enum int {
+    COVB_BOUND_HELD,      // phase step held at the bound
+    COVB_BOUND_HELD_NEG,  // ... at -B
+    COVB_BOUND_FREE,      // phase step inside the bound with the flag set before
+    COVB_AID_STEP,        // aid step
+    COVB_AID_CLAMP,       // aid step with e clamped to 32 bits
+    COVB_AID_UNLOCK,      // aid step on the update that unlocks
+    COVB_ENTRY_REFUSED,   // valid record in STEP without an allowed entry
+    COVB_ENTRY_STEP,      // large record at an allowed entry steps
+    COVB_ENTRY_OUTSIDE,   // entry without a step on a record outside PHASE_THRESH
+    COVB_COUNT
+  } covb_e;
+
+  function automatic string covb_name(int i);
+    covb_e rule;
+    rule = covb_e'(i);
+    return rule.name();
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off DECLFILENAME */
+  class wtt_unit_servo_model extends wtt_ref_servo;
+    bit          bound_flag;
+    bit          bound_neg;
+    int unsigned covb[COVB_COUNT];
+
+    function new();
+      super.new();
+      bound_flag = 1'b0;
+      bound_neg  = 1'b0;
+    endfunction
+
+    // SERVO_STATE.at_bound: the flag, clear outside PHASE
+    function bit at_bound();
+      return bound_flag && state == SERVO_PHASE;
+    endfunction
+
+    function longint bound_term();
+      return longint'(cfg.phase_bound) <<< 16;
+    endfunction
+
+    // The loop step of section 13.5 with given dI and P
+    function void loop_step(longint d, longint p);
+      longint s;
+      s = integ + d + p;
+      if (d > 0 && s > MaxI) begin
+        integ = integ > clamp(MaxI - p, 0, MaxI) ? integ : clamp(MaxI - p, 0, MaxI);
+        cov[COV_ANTIWINDUP_HIGH]++;
+      end else if (d < 0 && s < 0) begin
+        integ = integ < clamp(-p, 0, MaxI) ? integ : clamp(-p, 0, MaxI);
+        cov[COV_ANTIWINDUP_LOW]++;
+      end else begin
+        integ = clamp(integ + d, 0, MaxI);
+      end
+      word = clamp(integ + p, 0, MaxI);
+      loads++;
+      if (dac_word() == '1) cov[COV_RAIL_HIGH]++;
+      if (dac_word() == '0) cov[COV_RAIL_LOW]++;
+    endfunction
+
+    // Phase step with the bound
+    function void phase_step(longint e);
+      longint p0;
+      longint b;
+      p0 = mul(cfg.phase_kp, e);
+      b  = bound_term();
+      if (magnitude(p0) <= b) begin
+        if (bound_flag) covb[COVB_BOUND_FREE]++;
+        loop_step(mul(cfg.phase_ki, e), p0);
+        bound_flag = 1'b0;
+      end else begin
+        loop_step(0, p0 < 0 ? -b : b);
+        bound_flag = 1'b1;
+        bound_neg  = p0 < 0;
+        covb[COVB_BOUND_HELD]++;
+        if (p0 < 0) covb[COVB_BOUND_HELD_NEG]++;
+      end
+    endfunction
+
+    function void aid_step(longint y);
+      longint e;
+      longint h;
+      h = bound_neg ? -1 : 1;
+      e = y + h * longint'(cfg.bound_freq);
+      if (e > (64'sd1 <<< 31) - 1 || e < -(64'sd1 <<< 31)) covb[COVB_AID_CLAMP]++;
+      e = clamp(e, -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
+      loop_step(mul(cfg.freq_ki, e), h * bound_term());
+      covb[COVB_AID_STEP]++;
+    endfunction
+
+    function void freq_update(logic signed [31:0] y);
+      if (servo_en && state == SERVO_PHASE) begin
+        freq_error = y;
+        if (bound_flag) begin
+          aid_step(longint'(y));
+          unlock_count(y);
+          if (state != SERVO_PHASE) covb[COVB_AID_UNLOCK]++;
+        end else begin
+          unlock_count(y);
+        end
+      end else begin
+        super.freq_update(y);
+      end
+    endfunction
+
+    function void phase_record(wtt_xrec_t xrec, bit is_large);
+      longint mag;
+      longint e;
+      missed = 0;
+      if (is_large) begin
+        large_run = bump(large_run);
+        cov[COV_LARGE_HELD]++;
+        if (large_run >= run_of(cfg.step_run)) begin
+          issue_step(xrec);
+          state = SERVO_STEP;
+          clear_counters();
+          cov[COV_STEP_RUN]++;
+          return;
+        end
+      end else begin
+        large_run = 0;
+        e = clamp(-longint'(xrec.offset), -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
+        if (xrec.offset == 64'sh8000_0000_0000_0000) e = (64'sd1 <<< 31) - 1;
+        phase_step(e);
+      end
+
+      // Lock counting, offset_wide above every threshold
+      mag = xrec.offset_wide ? 64'sh7FFF_FFFF_FFFF_FFFF :
+          xrec.offset == 64'sh8000_0000_0000_0000 ? 64'sh7FFF_FFFF_FFFF_FFFF :
+          magnitude(longint'(xrec.offset));
+      if (mag < longint'(cfg.phase_thresh)) phase_ok = bump(phase_ok);
+      else phase_ok = 0;
+      if (phase_ok >= run_of(cfg.phase_lock_run) && !phase_lock) begin
+        phase_lock = 1'b1;
+        cov[COV_PHASE_LOCK]++;
+      end
+      if (phase_lock) begin
+        if (mag > longint'(cfg.phase_unlock_thresh)) phase_bad = bump(phase_bad);
+        else phase_bad = 0;
+        if (phase_bad >= run_of(cfg.unlock_run)) begin
+          phase_lock = 1'b0;
+          phase_ok   = 0;
+          phase_bad  = 0;
+          cov[COV_PHASE_UNLOCK]++;
+        end
+      end
+    endfunction
+
+    // Entry allowed: abs(FREQ_ERROR) < ENTRY_THRESH, FREQ_ERROR as the record
+    // finds it
+    function bit entry_allowed();
+      return magnitude(longint'(freq_error)) < longint'(cfg.entry_thresh);
+    endfunction
+
+    function void record(wtt_xrec_t xrec, logic [EpochWidth-1:0] cur_epoch, longint cycle);
+      bit     valid;
+      bit     is_large;
+      bit     is_inside;
+      longint gap;
+      longint span;
+      int     top;
+
+      // Interval learning and timer restart, for every record
+      if (have_prev_rec && xrec.seq == prev_seq + 16'd1) begin
+        gap  = cycle - prev_rec_cycle;
+        span = gap + gap / 2;
+        top  = 0;
+        for (int i = 0; i < 63; i++) if (span[i]) top = i;
+        interval_log2 = top < IntervalMin ? IntervalMin : top > IntervalMax ? IntervalMax : top;
+        cov[COV_INTERVAL_LEARNED]++;
+      end
+      have_prev_rec = 1'b1;
+      prev_seq = xrec.seq;
+      prev_rec_cycle = cycle;
+      timer_origin = cycle;
+      timer_misses = 0;
+
+      if (!servo_en) return;
+      if (xrec.local_epoch != cur_epoch) begin
+        cov[COV_OLD_EPOCH]++;
+        return;
+      end
+      valid = !xrec.coarse;
+      is_large = valid && (xrec.offset_wide || xrec.offset == 64'sh8000_0000_0000_0000 ||
+                           magnitude(longint'(xrec.offset)) > longint'(cfg.step_thresh));
+      is_inside = valid && !xrec.offset_wide && xrec.offset != 64'sh8000_0000_0000_0000 &&
+          magnitude(longint'(xrec.offset)) < longint'(cfg.phase_thresh);
+      if (valid && xrec.offset_wide) cov[COV_WIDE_OFFSET]++;
+
+      case (state)
+        SERVO_STEP: begin
+          if (valid && !step_pending) begin
+            if (!entry_allowed()) begin
+              covb[COVB_ENTRY_REFUSED]++;
+            end else if (is_large) begin
+              issue_step(xrec);
+              covb[COVB_ENTRY_STEP]++;
+            end else begin
+              enter_phase(cycle);
+              bound_flag = 1'b0;
+              cov[COV_PHASE_DIRECT]++;
+              if (!is_inside) covb[COVB_ENTRY_OUTSIDE]++;
+              phase_record(xrec, 1'b0);
+            end
+          end
+        end
+        SERVO_PHASE: begin
+          if (valid) begin
+            phase_record(xrec, is_large);
+          end else begin
+            cov[COV_COARSE_MISSED]++;
+            missed_one();
+          end
+        end
+        SERVO_HOLDOVER: begin
+          if (cause == CAUSE_MISSED && valid) begin
+            cov[COV_LEAVE_BY_RECORD]++;
+            leave_holdover();
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void step_done(longint cycle);
+      super.step_done(cycle);
+      bound_flag = 1'b0;
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wtt_unit_servo_model         model;
 
   // ===========================================================================
   // Monitors
@@ -83,6 +327,14 @@ module wtt_unit_servo_tb
   logic         [DacWidth-1:0] dac_prev;
 
   string                       history     [$];
+
+  // Latency of each dac_load after the record or update that caused it
+  // (section 13.8: at most 40 cycles), for events met by an idle servo
+  localparam longint LoadLatencyMax = 40;
+  longint                      cause_cycle;
+  bit                          cause_open;
+  longint                      load_latency_max;
+  longint                      load_latency_last[$];
 
   // Recent events, printed before the first error after each resynchronization
   task automatic note(string what);
@@ -113,6 +365,10 @@ module wtt_unit_servo_tb
     cycle <= cycle + 1;
     if (rst_n) begin
       if (count_loads && dac_load) loads_seen <= loads_seen + 1;
+      if (dac_load && cause_open) begin
+        load_latency_last.push_back(cycle - cause_cycle);
+        if (cycle - cause_cycle > load_latency_max) load_latency_max <= cycle - cause_cycle;
+      end
       if (count_loads && dac_word != dac_prev && !dac_load) begin
         error($sformatf("dac_word %05h -> %05h without dac_load", dac_prev, dac_word));
       end
@@ -159,6 +415,9 @@ module wtt_unit_servo_tb
     end
     if (status.holdover != (model.state == SERVO_HOLDOVER))
       error($sformatf("%s: holdover flag", where));
+    if (status.at_bound != model.at_bound()) begin
+      error($sformatf("%s: at_bound %0b, model %0b", where, status.at_bound, model.at_bound()));
+    end
     if (dac_word != model.dac_word() || status.dac_word != model.dac_word()) begin
       error($sformatf(
             "%s: dac_word %05h (status %05h), model %05h",
@@ -265,7 +524,16 @@ module wtt_unit_servo_tb
     repeat (Settle) @(negedge clk);
     note(where);
     compare(where);
+    cause_open = 1'b0;
   endtask
+
+  // The cycle in which the record or update is presented (its rec_valid or
+  // update cycle is the one after this negedge)
+  function automatic void mark_cause();
+    cause_cycle = cycle;
+    cause_open = 1'b1;
+    load_latency_last.delete();
+  endfunction
 
   // Keep clear of a timer miss, then apply misses already due
   task automatic guard_timer();
@@ -291,6 +559,7 @@ module wtt_unit_servo_tb
       model.freq_level[port]  = value;
     end
     ddmtd_update[port] = 1'b1;
+    mark_cause();
     @(negedge clk);
     ddmtd_update[port] = 1'b0;
     note($sformatf(
@@ -306,10 +575,9 @@ module wtt_unit_servo_tb
     finish_event("freq update");
   endtask
 
-  task automatic ev_record(bit coarse, bit old_epoch, bit wide, longint offset);
+  function automatic wtt_xrec_t make_record(bit coarse, bit old_epoch, bit wide, longint offset);
     wtt_xrec_t r;
     longint    sec;
-    guard_timer();
     r = '0;
     r.seq = seq;
     if ($urandom_range(9, 0) == 0) seq = seq + 16'd2;
@@ -334,6 +602,13 @@ module wtt_unit_servo_tb
       r.offset_sec = (SecWidth + 1)'(sec);
       r.offset_subsec = SubsecWidth'(offset - sec * longint'(LsbPerSec));
     end
+    return r;
+  endfunction
+
+  task automatic ev_record(bit coarse, bit old_epoch, bit wide, longint offset);
+    wtt_xrec_t r;
+    guard_timer();
+    r = make_record(coarse, old_epoch, wide, offset);
     note($sformatf(
          "record seq %0d offset %0d coarse %0b wide %0b epoch %0d/%0d",
          r.seq,
@@ -346,6 +621,7 @@ module wtt_unit_servo_tb
     @(negedge clk);
     rec = r;
     rec_valid = 1'b1;
+    mark_cause();
     model.record(r, epoch, cycle + 1);
     @(negedge clk);
     rec_valid = 1'b0;
@@ -468,6 +744,9 @@ module wtt_unit_servo_tb
     repeat (4) @(negedge clk);
   endtask
 
+  bit          step_thresh_override = 1'b0;
+  logic [31:0] step_thresh_value;
+
   function automatic wtt_servo_cfg_t reset_cfg();
     wtt_servo_cfg_t c;
     c.freq_kp = '{mant: 16'd0, shift: 5'd0};
@@ -478,12 +757,16 @@ module wtt_unit_servo_tb
     c.freq_unlock_thresh = 32'h0080_0000;
     c.phase_thresh = 32'h0000_0800;
     c.phase_unlock_thresh = 32'h0000_4000;
-    c.step_thresh = 32'h0010_0000;
+    c.step_thresh = 32'h0003_0000;
+    c.phase_bound = 16'd4096;
+    c.bound_freq = 32'd429_497;
+    c.entry_thresh = 32'h0004_0000;
     c.freq_lock_run = 8'd3;
     c.phase_lock_run = 8'd16;
     c.unlock_run = 8'd4;
     c.step_run = 8'd4;
     c.missed_run = 8'd8;
+    if (step_thresh_override) c.step_thresh = step_thresh_value;
     return c;
   endfunction
 
@@ -515,6 +798,23 @@ module wtt_unit_servo_tb
     if ($urandom_range(3, 0) == 0) c.freq_thresh = $urandom_range(32'h0100_0000, 0);
     if ($urandom_range(3, 0) == 0) c.phase_thresh = $urandom_range(32'h0001_0000, 0);
     if ($urandom_range(3, 0) == 0) c.step_thresh = $urandom_range(32'h0100_0000, 0);
+    // Bound, aid target and entry threshold, with the extremes
+    case ($urandom_range(7, 0))
+      0: c.phase_bound = 16'($urandom_range(8192, 0));
+      1: c.phase_bound = 16'($urandom);
+      2: c.phase_bound = 16'd0;
+      default: ;
+    endcase
+    case ($urandom_range(7, 0))
+      0: c.bound_freq = $urandom_range(2_000_000, 0);
+      1: c.bound_freq = 32'hFFFF_FFFF;
+      default: ;
+    endcase
+    case ($urandom_range(7, 0))
+      0: c.entry_thresh = $urandom_range(32'h0100_0000, 0);
+      1: c.entry_thresh = 32'hFFFF_FFFF;
+      default: ;
+    endcase
     // Keep the unlock thresholds above the lock thresholds
     if (c.freq_unlock_thresh < c.freq_thresh) c.freq_unlock_thresh = c.freq_thresh << 2;
     if (c.phase_unlock_thresh < c.phase_thresh) c.phase_unlock_thresh = c.phase_thresh << 2;
@@ -669,6 +969,13 @@ module wtt_unit_servo_tb
     if (model.state != SERVO_HOLDOVER) error("directed: no holdover by coarse records");
     natural_record();
     repeat (4) natural_record();
+    // PHASE again (STEP needs a fresh update at an allowed entry)
+    guard = 0;
+    while (model.state != SERVO_PHASE && guard < 60) begin
+      natural_freq();
+      if (model.state == SERVO_STEP) natural_record();
+      guard++;
+    end
 
     // Missed exchanges by the timer, after learning the interval
     repeat (3) begin
@@ -713,8 +1020,9 @@ module wtt_unit_servo_tb
     for (int i = 0; i < 2; i++) begin
       guard = 0;
       while (model.state != SERVO_PHASE && guard < 60) begin
+        // a fresh frequency update first: STEP needs an allowed entry
+        natural_freq();
         if (model.state == SERVO_STEP) natural_record();
-        else natural_freq();
         guard++;
       end
       if (model.state != SERVO_PHASE) error("directed: PHASE not reached again");
@@ -724,8 +1032,8 @@ module wtt_unit_servo_tb
     // Unlock run counted across exchanges in between
     guard = 0;
     while (model.state != SERVO_PHASE && guard < 60) begin
+      natural_freq();
       if (model.state == SERVO_STEP) natural_record();
-      else natural_freq();
       guard++;
     end
     repeat (4) begin
@@ -737,8 +1045,8 @@ module wtt_unit_servo_tb
     // Unlock run counted across a coarse record and a configuration write
     guard = 0;
     while (model.state != SERVO_PHASE && guard < 60) begin
+      natural_freq();
       if (model.state == SERVO_STEP) natural_record();
-      else natural_freq();
       guard++;
     end
     ev_freq(0, 9 * PpmUnits);
@@ -750,7 +1058,9 @@ module wtt_unit_servo_tb
     ev_freq(0, 9 * PpmUnits);
     if (model.state != SERVO_FREQ) error("directed: unlock across a coarse record not reached");
 
-    // Unlock run counted from STEP into PHASE (FREQ_LOCK kept through both)
+    // Unlock run counted in STEP across a record. The record is ignored: an
+    // unlock run keeps abs(y) above ENTRY_THRESH, so it can no longer carry
+    // into PHASE by a direct entry (section 13.3).
     guard = 0;
     while (model.state != SERVO_STEP && guard < 60) begin
       natural_freq();
@@ -759,8 +1069,9 @@ module wtt_unit_servo_tb
     plant_error = plant_freq() - 9 * PpmUnits;
     repeat (2) ev_freq(0, 9 * PpmUnits);
     ev_record(1'b0, 1'b0, 1'b0, 64'sd100);
+    if (model.state != SERVO_STEP) error("directed: record entered PHASE at y above ENTRY_THRESH");
     repeat (2) ev_freq(0, 9 * PpmUnits);
-    if (model.state != SERVO_FREQ) error("directed: unlock from STEP into PHASE not reached");
+    if (model.state != SERVO_FREQ) error("directed: unlock across a record in STEP not reached");
 
     // DAC rails: start beyond the pull range
     plant_error = 70 * PpmUnits;
@@ -779,6 +1090,347 @@ module wtt_unit_servo_tb
     set_enable(1'b0);
     manual_word(20'hFFFFF);
     set_enable(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Directed sequence: bound, aid, entry and STEP rules with exact values
+  // ===========================================================================
+
+  // Expected I and W from section 13.5, kept by this sequence alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  localparam longint SpecMaxI = (64'sd1 <<< 36) - 1;
+  localparam longint SpecErrMax = (64'sd1 <<< 31) - 1;
+  localparam longint SpecErrMin = -(64'sd1 <<< 31);
+
+  longint xI;
+  longint xW;
+
+  function automatic longint spec_clamp(longint v, longint lo, longint hi);
+    return v < lo ? lo : v > hi ? hi : v;
+  endfunction
+
+  // mul(g, e) = sign(e) x min(floor(mant x abs(e) / 2^shift), 2^36)
+  function automatic longint spec_mul(wtt_gain_t g, longint e);
+    longint m;
+    longint p;
+    m = e < 0 ? -e : e;
+    p = (longint'(g.mant) * m) >>> g.shift;
+    if (p > (64'sd1 <<< 36)) p = 64'sd1 <<< 36;
+    return e < 0 ? -p : p;
+  endfunction
+
+  // One loop step with dI = d and P = p, anti-windup as in section 13.5
+  function automatic void spec_step(longint d, longint p);
+    longint sum;
+    sum = xI + d + p;
+    if (d > 0 && sum > SpecMaxI) begin
+      xI = xI > spec_clamp(SpecMaxI - p, 0, SpecMaxI) ? xI : spec_clamp(SpecMaxI - p, 0, SpecMaxI);
+    end else if (d < 0 && sum < 0) begin
+      xI = xI < spec_clamp(-p, 0, SpecMaxI) ? xI : spec_clamp(-p, 0, SpecMaxI);
+    end else begin
+      xI = spec_clamp(xI + d, 0, SpecMaxI);
+    end
+    xW = spec_clamp(xI + p, 0, SpecMaxI);
+  endfunction
+
+  // Phase step of a record with offset o (not large), bound B = pb x 2^16;
+  // returns whether the step is held at the bound
+  function automatic bit spec_phase(wtt_servo_cfg_t c, longint o);
+    longint e;
+    longint p0;
+    longint b;
+    e  = spec_clamp(-o, SpecErrMin, SpecErrMax);
+    p0 = spec_mul(c.phase_kp, e);
+    b  = longint'(c.phase_bound) <<< 16;
+    if ((p0 < 0 ? -p0 : p0) <= b) begin
+      spec_step(spec_mul(c.phase_ki, e), p0);
+      return 1'b0;
+    end
+    spec_step(0, p0 < 0 ? -b : b);
+    return 1'b1;
+  endfunction
+
+  // Aid step with the bound flag's sign h
+  function automatic void spec_aid(wtt_servo_cfg_t c, longint y, longint h);
+    longint e;
+    e = spec_clamp(y + h * longint'(c.bound_freq), SpecErrMin, SpecErrMax);
+    spec_step(spec_mul(c.freq_ki, e), h * (longint'(c.phase_bound) <<< 16));
+  endfunction
+
+  // Frequency loop step in FREQ or STEP
+  function automatic void spec_freq(wtt_servo_cfg_t c, longint y);
+    spec_step(spec_mul(c.freq_ki, y), spec_mul(c.freq_kp, y));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  task automatic check_exact(string where, wtt_servo_state_e want_state, bit want_bound);
+    n_checks++;
+    if (longint'(u_dut.integ_q) != xI || longint'(u_dut.out_q) != xW) begin
+      error($sformatf(
+            "bound: %s: I %0d W %0d, section 13 gives I %0d W %0d",
+            where,
+            longint'(u_dut.integ_q),
+            longint'(u_dut.out_q),
+            xI,
+            xW
+            ));
+    end
+    if (status.state != want_state || status.at_bound != want_bound) begin
+      error($sformatf(
+            "bound: %s: state %s at_bound %0b, section 13 gives %s %0b",
+            where,
+            status.state.name(),
+            status.at_bound,
+            want_state.name(),
+            want_bound
+            ));
+    end
+    if (dac_word != DacWidth'(xW >>> 16)) begin
+      error($sformatf("bound: %s: dac_word %05h, W gives %05h", where, dac_word,
+                      DacWidth'(xW >>> 16)));
+    end
+  endtask
+
+  // No loop step and no step request since the counts given
+  task automatic check_quiet(string where, int unsigned loads0, int unsigned steps0);
+    if (loads_seen != loads0 || steps_seen != steps0) begin
+      error($sformatf("bound: %s: %0d loads and %0d step requests, section 13 gives none", where,
+                      loads_seen - loads0, steps_seen - steps0));
+    end
+  endtask
+
+  // A record and a frequency update of port 0 in the same cycle. The record is
+  // judged against FREQ_ERROR before the update and is handled first.
+  task automatic ev_record_with_freq(longint offset, longint y);
+    wtt_xrec_t r;
+    longint    latency_max;
+    latency_max = load_latency_max;
+    guard_timer();
+    r = make_record(1'b0, 1'b0, 1'b0, offset);
+    note($sformatf("record seq %0d offset %0d with freq y %0d in its cycle", r.seq, offset, y));
+    @(negedge clk);
+    rec = r;
+    rec_valid = 1'b1;
+    ddmtd_result[0].freq = 32'(y);
+    model.freq_level[0] = 32'(y);
+    ddmtd_update[0] = 1'b1;
+    mark_cause();
+    model.record(r, epoch, cycle + 1);
+    model.freq_update(32'(y));
+    @(negedge clk);
+    rec_valid = 1'b0;
+    ddmtd_update[0] = 1'b0;
+    finish_event("record with freq update");
+    // the second load waits for the first; the limit is checked on single events
+    load_latency_max = latency_max;
+  endtask
+
+  task automatic check_latency(string where);
+    $display("servo: %s: longest dac_load latency after a single record or update: %0d cycles",
+             where, load_latency_max);
+    if (load_latency_max > LoadLatencyMax) begin
+      error($sformatf("dac_load %0d cycles after its cause, limit %0d", load_latency_max,
+                      LoadLatencyMax));
+    end
+  endtask
+
+  // Word and integrator from DAC_MANUAL, then FREQ to STEP on y = 0
+  task automatic bound_start(wtt_servo_cfg_t c);
+    set_enable(1'b0);
+    set_cfg(c);
+    manual_word(DacNominal);
+    set_roles({ROLE_MASTER, ROLE_SLAVE});
+    set_freq_valid(0, 1'b1);
+    set_link(0, 1'b1);
+    xI = longint'(DacNominal) <<< 16;
+    xW = xI;
+    set_enable(1'b1);
+    check_exact("enabled", SERVO_FREQ, 1'b0);
+    repeat (wtt_ref_servo::run_of(c.freq_lock_run)) begin
+      ev_freq(0, 0);
+      spec_freq(c, 0);
+    end
+    check_exact("FREQ_LOCK on y = 0", SERVO_STEP, 1'b0);
+  endtask
+
+  task automatic directed_bound();
+    wtt_servo_cfg_t c;
+    longint         entry;
+    longint         b;
+    longint         ys[4];
+    int unsigned    loads0;
+    int unsigned    steps0;
+    bit             held;
+
+    $display("servo: bound, aid, entry and STEP rules at cycle %0d", cycle);
+    respond_refuse_pct = 0;
+    c = reset_cfg();
+    entry = longint'(c.entry_thresh);
+    b = longint'(c.phase_bound) <<< 16;
+    bound_start(c);
+
+    // Entry refused at abs(y) = ENTRY_THRESH, either sign, also for a large record
+    ev_freq(0, entry);
+    spec_freq(c, entry);
+    loads0 = loads_seen;
+    steps0 = steps_seen;
+    ev_record(1'b0, 1'b0, 1'b0, 1000);
+    check_exact("record at y = +ENTRY_THRESH", SERVO_STEP, 1'b0);
+    check_quiet("record at y = +ENTRY_THRESH", loads0, steps0);
+    ev_freq(0, -entry);
+    spec_freq(c, -entry);
+    loads0 = loads_seen;
+    ev_record(1'b0, 1'b0, 1'b0, -1000);
+    ev_record(1'b0, 1'b0, 1'b0, 64'sd65_536_000_000);
+    check_exact("records at y = -ENTRY_THRESH", SERVO_STEP, 1'b0);
+    check_quiet("records at y = -ENTRY_THRESH", loads0, steps0);
+
+    // Allowed at ENTRY_THRESH - 1: a record above STEP_THRESH steps (refused here)
+    ev_freq(0, -(entry - 1));
+    spec_freq(c, -(entry - 1));
+    respond_refuse_pct = 100;
+    ev_record(1'b0, 1'b0, 1'b0, longint'(c.step_thresh) + 1);
+    respond_refuse_pct = 0;
+    if (steps_seen != steps0 + 1) error("bound: no step on a record above STEP_THRESH");
+    check_exact("step refused", SERVO_STEP, 1'b0);
+
+    // A record at STEP_THRESH is not large: PHASE without a step, even though it
+    // is far outside PHASE_THRESH, and its phase step is held at -B with I kept
+    steps0 = steps_seen;
+    xI = xW;
+    held = spec_phase(c, longint'(c.step_thresh));
+    if (!held) error("bound: sequence error, entry step not held");
+    ev_record(1'b0, 1'b0, 1'b0, longint'(c.step_thresh));
+    check_exact("entry at STEP_THRESH held at -B", SERVO_PHASE, 1'b1);
+    check_quiet("entry at STEP_THRESH", loads_seen, steps0);
+    if (xW != xI - b) error("bound: sequence error, W is not I - B");
+
+    // Held again: the integrator does not wind up
+    void'(spec_phase(c, 100_000));
+    ev_record(1'b0, 1'b0, 1'b0, 100_000);
+    check_exact("second step held at -B", SERVO_PHASE, 1'b1);
+
+    // Aid steps at h = -1, dI of either sign against P = -B
+    ys = '{0, -300_000, 1_000_000, 250_000};
+    foreach (ys[i]) begin
+      ev_freq(0, ys[i]);
+      spec_aid(c, ys[i], -1);
+      check_exact($sformatf("aid step at -B, y %0d", ys[i]), SERVO_PHASE, 1'b1);
+    end
+
+    // A phase step inside the bound is the normal step and clears the flag
+    held = spec_phase(c, -1000);
+    ev_record(1'b0, 1'b0, 1'b0, -1000);
+    check_exact("step inside the bound", SERVO_PHASE, 1'b0);
+
+    // With the flag clear a frequency update only counts
+    loads0 = loads_seen;
+    steps0 = steps_seen;
+    ev_freq(0, 500_000);
+    check_exact("update with the flag clear", SERVO_PHASE, 1'b0);
+    check_quiet("update with the flag clear", loads0, steps0);
+
+    // Held at +B, then an aid step at h = +1
+    void'(spec_phase(c, -100_000));
+    ev_record(1'b0, 1'b0, 1'b0, -100_000);
+    check_exact("step held at +B", SERVO_PHASE, 1'b1);
+    ev_freq(0, 100_000);
+    spec_aid(c, 100_000, 1);
+    check_exact("aid step at +B", SERVO_PHASE, 1'b1);
+
+    // PHASE_BOUND lowered in PHASE with the flag set: the next aid step and the
+    // next phase step use the new bound
+    c.phase_bound = 16'd1000;
+    set_cfg(c);
+    check_exact("PHASE_BOUND lowered", SERVO_PHASE, 1'b1);
+    ev_freq(0, -200_000);
+    spec_aid(c, -200_000, 1);
+    check_exact("aid step at the lowered bound", SERVO_PHASE, 1'b1);
+    void'(spec_phase(c, -20_000));
+    ev_record(1'b0, 1'b0, 1'b0, -20_000);
+    check_exact("step held at the lowered bound", SERVO_PHASE, 1'b1);
+    // Raised: an offset held before is now inside
+    c.phase_bound = 16'hFFFF;
+    set_cfg(c);
+    held = spec_phase(c, -100_000);
+    if (held) error("bound: sequence error, step held at the raised bound");
+    ev_record(1'b0, 1'b0, 1'b0, -100_000);
+    check_exact("step inside the raised bound", SERVO_PHASE, 1'b0);
+
+    // Aid error clamped to 2^31 - 1, integrator stopped where W meets the upper rail
+    c.phase_bound = 16'd4096;
+    set_cfg(c);
+    void'(spec_phase(c, -100_000));
+    ev_record(1'b0, 1'b0, 1'b0, -100_000);
+    check_exact("held at +B again", SERVO_PHASE, 1'b1);
+    ev_freq(0, SpecErrMax);
+    spec_aid(c, SpecErrMax, 1);
+    check_exact("aid step clamped high", SERVO_PHASE, 1'b1);
+    if (xW != SpecMaxI || !status.rail_high) error("bound: aid step at the upper rail not reached");
+    ev_freq(0, 0);
+    spec_aid(c, 0, 1);
+    check_exact("aid step at the upper rail", SERVO_PHASE, 1'b1);
+
+    // Held at -B, aid error clamped to -2^31, integrator stopped at the lower rail
+    void'(spec_phase(c, 100_000));
+    ev_record(1'b0, 1'b0, 1'b0, 100_000);
+    check_exact("held at -B again", SERVO_PHASE, 1'b1);
+    ev_freq(0, SpecErrMin);
+    spec_aid(c, SpecErrMin, -1);
+    check_exact("aid step clamped low", SERVO_PHASE, 1'b1);
+    if (xW != 0 || !status.rail_low) error("bound: aid step at the lower rail not reached");
+
+    // The unlock run goes on through aid steps; the last one steps, then FREQ
+    // with I := W and the flag clear
+    for (int i = 1; i < wtt_ref_servo::run_of(c.unlock_run); i++) begin
+      ev_freq(0, -10 * PpmUnits);
+      spec_aid(c, -10 * PpmUnits, -1);
+      if (i + 1 == wtt_ref_servo::run_of(c.unlock_run)) xI = xW;
+      check_exact($sformatf("aid step %0d above FREQ_UNLOCK", i + 1),
+                  (i + 1 == wtt_ref_servo::run_of(c.unlock_run)) ? SERVO_FREQ : SERVO_PHASE,
+                  i + 1 != wtt_ref_servo::run_of(c.unlock_run));
+    end
+
+    // Same-cycle record and update: the record is judged against the value
+    // before the update. Not allowed before, allowed after: ignored.
+    bound_start(c);
+    ev_freq(0, 5 * entry);
+    spec_freq(c, 5 * entry);
+    loads0 = loads_seen;
+    ev_record_with_freq(-1000, 0);
+    spec_freq(c, 0);
+    $display("servo: record ignored with an update in its cycle: load after %0d cycles",
+             load_latency_last.size() > 0 ? load_latency_last[0] : -1);
+    check_exact("record ignored, update of its cycle allowed", SERVO_STEP, 1'b0);
+    if (loads_seen != loads0 + 1) error("bound: record with update: not only the update stepped");
+    // Allowed before, not after: PHASE, held at -B, then the update's aid step
+    xI = xW;
+    void'(spec_phase(c, 100_000));
+    ev_record_with_freq(100_000, 5 * entry);
+    spec_aid(c, 5 * entry, -1);
+    // Both step: the update's aid step waits for the record's phase step
+    if (load_latency_last.size() != 2) begin
+      error($sformatf("bound: record and update of one cycle made %0d loads, expected 2",
+                      load_latency_last.size()));
+    end else begin
+      $display("servo: record and update of one cycle at the bound: loads after %0d and %0d cycles",
+               load_latency_last[0], load_latency_last[1]);
+    end
+    check_exact("record entered, update of its cycle not allowed", SERVO_PHASE, 1'b1);
+
+    // at_bound falls outside PHASE: link loss with the flag set
+    set_link(0, 1'b0);
+    xW = xI;
+    check_exact("HOLDOVER from PHASE at the bound", SERVO_HOLDOVER, 1'b0);
+    ev_freq(0, 0);
+    set_link(0, 1'b1);
+    check_exact("HOLDOVER left to STEP", SERVO_STEP, 1'b0);
+    xI = xW;
+    held = spec_phase(c, 1000);
+    ev_record(1'b0, 1'b0, 1'b0, 1000);
+    check_exact("PHASE entered again with the flag clear", SERVO_PHASE, 1'b0);
+
+    $display("servo: bound part done at cycle %0d, %0d errors", cycle, n_errors);
   endtask
 
   // ===========================================================================
@@ -840,26 +1492,81 @@ module wtt_unit_servo_tb
   // Fine phase lost above the DDMTD tolerance at N = 2^14 (255 / (16385 x 16384))
   localparam longint AcqCoarseLimit = 64'd1_044_560;
 
+  // Options of the next acquisition
+  bit          acq_start_given;   // start at acq_start_offset, else a draw of up to 1.5 s
+  longint      acq_start_offset;  // LSB
+  longint      acq_disturb;       // offset jump after the first PHASE_LOCK, LSB, 0 for none
+  int unsigned acq_relock_bound;  // records from the jump to PHASE_LOCK again
+  bit          acq_trace;
+
+  // Aid steps: the DDMTD-seen difference y (noise-free) is expected to settle
+  // at -h x BOUND_FREQ. Steps after the first AidSettle of each time at the
+  // bound are averaged.
+  localparam int unsigned AidSettle = 10;
+  localparam int unsigned AidMinSettled = 20;
+  // With the bench's measurement noise (uniform +-300,000 per update) the
+  // loop leaves the plant about 80,000 rms around the target, correlated over
+  // about 5 updates, so a mean of 80 aid steps scatters by about 20,000 rms:
+  // 20 % of the reset BOUND_FREQ is 4 sigma. Without noise the mean is within
+  // 2 %.
+  real acq_aid_tolerance;
+
+  int unsigned acq_records;
+  int unsigned acq_coarse;
+  int unsigned acq_coarse_phase;
+  bit          acq_locked_freq;
+  bit          acq_in_phase;
+
+  task automatic acq_record(int unsigned sync_log2);
+    bit is_coarse;
+    is_coarse = wtt_ref_servo::magnitude(plant_freq()) > AcqCoarseLimit;
+    acq_last_offset = longint'(acq_offset) + rand_signed(noise_offset);
+    if (acq_locked_freq) begin
+      acq_records++;
+      if (is_coarse) acq_coarse++;
+      if (is_coarse && acq_in_phase) acq_coarse_phase++;
+    end
+    ev_record(is_coarse, 1'b0, 1'b0, acq_last_offset);
+    if (model.state == SERVO_PHASE) acq_in_phase = 1'b1;
+    if (acq_trace) begin
+      $display("servo: S %0d record %0d: %s offset %.1f ps y %0d at_bound %0b word %05h", sync_log2,
+               acq_records, model.state.name(), real'(acq_last_offset) / 65.536, plant_freq(),
+               model.at_bound(), dac_word);
+    end
+  endtask
+
   task automatic acquire(int unsigned sync_log2, real start_ppm, int unsigned bound);
     int unsigned    per_interval;
     int unsigned    first_record;
-    int unsigned    records;
-    int unsigned    coarse;
     int unsigned    steps0;
     int unsigned    updates;
-    bit             locked_freq;
+    int unsigned    lock_records;
+    int unsigned    disturb_records;
+    int unsigned    disturb_steps;
+    int unsigned    record_limit;
+    bit             disturbed;
+    bit             lock_fell;
+    bit             done;
+    int unsigned    episode;
+    int unsigned    aid_steps;
+    int unsigned    aid_settled;
+    real            aid_sum;
+    longint         y_max_phase;
+    int             errors0;
     wtt_servo_cfg_t c;
 
-    per_interval = 1 << (sync_log2 - 15);
+    // S = 14 has two records per update, longer intervals 2^(S-15) updates per record
+    per_interval = sync_log2 >= 15 ? 1 << (sync_log2 - 15) : 1;
     c = reset_cfg();
     c.phase_kp.shift = 5'(3 + sync_log2 - 17);
     c.phase_ki.shift = 5'(7 + sync_log2 - 17);
     set_cfg(c);
     noise_offset = 400;
     plant_error  = longint'(-start_ppm * real'(PpmUnits));
-    acq_offset   = real'(rand_signed(64'sd100_000_000_000));
-    $display("servo: acquisition at S = %0d from %.2f ppm, %0d updates per interval, bound %0d",
-             sync_log2, start_ppm, per_interval, bound);
+    acq_offset   = acq_start_given ? real'(acq_start_offset) :
+        real'(rand_signed(64'sd100_000_000_000));
+    $display("servo: acquisition at S = %0d from %.2f ppm and %.1f ps, %0d updates per interval, bound %0d",
+             sync_log2, start_ppm, acq_offset / 65.536, per_interval, bound);
 
     set_enable(1'b1);
     roles = {ROLE_MASTER, ROLE_SLAVE};
@@ -868,44 +1575,162 @@ module wtt_unit_servo_tb
     set_link(0, 1'b1);
 
     first_record = $urandom_range(per_interval - 1, 0);
-    records = 0;
-    coarse = 0;
+    acq_records = 0;
+    acq_coarse = 0;
+    acq_coarse_phase = 0;
+    acq_in_phase = 1'b0;
     updates = 0;
-    locked_freq = 1'b0;
+    acq_locked_freq = 1'b0;
     steps0 = steps_seen;
-    while (!model.phase_lock && records <= 330 && n_errors == 0) begin
+    disturbed = 1'b0;
+    lock_fell = 1'b0;
+    done = 1'b0;
+    lock_records = 0;
+    disturb_records = 0;
+    disturb_steps = 0;
+    episode = 0;
+    aid_steps = 0;
+    aid_settled = 0;
+    aid_sum = 0.0;
+    y_max_phase = 0;
+    record_limit = 330;
+    errors0 = n_errors;
+    while (!done && acq_records <= record_limit && n_errors == errors0) begin
       longint y;
+      if (model.phase_lock && !disturbed) begin
+        lock_records = acq_records;
+        if (acq_disturb == 0) begin
+          done = 1'b1;
+          continue;
+        end
+        disturbed = 1'b1;
+        disturb_records = acq_records;
+        disturb_steps = steps_seen;
+        record_limit = acq_records + acq_relock_bound + 30;
+        acq_offset = acq_offset + real'(acq_disturb);
+        $display("servo: PHASE_LOCK after %0d records, offset moved by %.1f ps", acq_records,
+                 real'(acq_disturb) / 65.536);
+      end
+      if (disturbed && !model.phase_lock) lock_fell = 1'b1;
+      if (disturbed && lock_fell && model.phase_lock) begin
+        done = 1'b1;
+        continue;
+      end
+      if (disturbed && model.state != SERVO_PHASE) begin
+        error($sformatf("acquisition: %s after the offset jump", model.state.name()));
+      end
+
       y = plant_freq();
-      acq_offset = acq_offset - real'(y) * AcqLsbPerUpdate;
+      if (sync_log2 < 15) begin
+        acq_offset = acq_offset - real'(y) * AcqLsbPerUpdate / 2.0;
+        acq_record(sync_log2);
+        y = plant_freq();
+        acq_offset = acq_offset - real'(y) * AcqLsbPerUpdate / 2.0;
+      end else begin
+        acq_offset = acq_offset - real'(y) * AcqLsbPerUpdate;
+      end
+
+      // aid statistics on the frequency the DDMTD sees before this update
+      if (model.state == SERVO_PHASE) begin
+        y = plant_freq();
+        if (wtt_ref_servo::magnitude(y) > y_max_phase) y_max_phase = wtt_ref_servo::magnitude(y);
+      end
+      if (model.at_bound()) begin
+        aid_steps++;
+        episode++;
+        if (episode > AidSettle) begin
+          aid_settled++;
+          aid_sum = aid_sum + real'(model.bound_neg ? plant_freq() : -plant_freq());
+        end
+      end else begin
+        episode = 0;
+      end
+
       natural_freq();
       updates++;
-      if (!locked_freq && model.freq_lock) begin
-        locked_freq = 1'b1;
+      if (!acq_locked_freq && model.freq_lock) begin
+        acq_locked_freq = 1'b1;
         $display("servo: FREQ_LOCK after %0d updates, word %05h", updates, dac_word);
       end
-      if (locked_freq && (model.state == SERVO_FREQ || status.state == SERVO_FREQ)) begin
+      if (acq_locked_freq && (model.state == SERVO_FREQ || status.state == SERVO_FREQ)) begin
         error("acquisition: FREQ entered again after FREQ_LOCK");
       end
-      if (updates % per_interval == first_record) begin
-        bit is_coarse;
-        is_coarse = wtt_ref_servo::magnitude(plant_freq()) > AcqCoarseLimit;
-        acq_last_offset = longint'(acq_offset) + rand_signed(noise_offset);
-        if (locked_freq) begin
-          records++;
-          if (is_coarse) coarse++;
-        end
-        ev_record(is_coarse, 1'b0, 1'b0, acq_last_offset);
+      if (sync_log2 < 15 || updates % per_interval == first_record) acq_record(sync_log2);
+    end
+    if (!disturbed) lock_records = acq_records;
+    $display("servo: S = %0d from %.2f ppm: PHASE_LOCK %0b after %0d records since FREQ_LOCK %s",
+             sync_log2, start_ppm, model.phase_lock, lock_records,
+             $sformatf("(%0d coarse, %0d steps, bound %0d), word %05h", acq_coarse,
+                       steps_seen - steps0, bound, dac_word));
+    $display("servo: S = %0d: %0d aid steps, %0d coarse records in PHASE, largest y in PHASE %0d (fine-phase limit %0d)",
+             sync_log2, aid_steps, acq_coarse_phase, y_max_phase, AcqCoarseLimit);
+    if (aid_settled > 0) begin
+      $display("servo: S = %0d: DDMTD-seen difference over %0d settled aid steps %.0f, BOUND_FREQ %0d",
+               sync_log2, aid_settled, aid_sum / real'(aid_settled), cfg.bound_freq);
+    end
+    if (!model.phase_lock || status.phase_lock != 1'b1) begin
+      error($sformatf("acquisition: no PHASE_LOCK within %0d records", acq_records));
+    end else if (lock_records > bound || lock_records > 300) begin
+      error($sformatf("acquisition: PHASE_LOCK after %0d records (bound %0d)", lock_records, bound));
+    end
+    if (disturbed) begin
+      $display("servo: S = %0d: PHASE_LOCK again %0d records after the offset jump, %0d steps",
+               sync_log2, acq_records - disturb_records, steps_seen - disturb_steps);
+      if (!lock_fell || !model.phase_lock || acq_records - disturb_records > acq_relock_bound) begin
+        error($sformatf("acquisition: no PHASE_LOCK within %0d records of the offset jump",
+                        acq_relock_bound));
+      end
+      if (steps_seen != disturb_steps) error("acquisition: step after an offset jump below STEP_THRESH");
+      if (aid_settled < AidMinSettled) begin
+        error($sformatf("acquisition: %0d settled aid steps after the offset jump", aid_settled));
       end
     end
-    $display("servo: S = %0d from %.2f ppm: PHASE_LOCK %0b after %0d records since FREQ_LOCK %s",
-             sync_log2, start_ppm, model.phase_lock, records,
-             $sformatf("(%0d coarse, %0d steps, bound %0d), word %05h", coarse,
-                       steps_seen - steps0, bound, dac_word));
-    if (!model.phase_lock || status.phase_lock != 1'b1) begin
-      error($sformatf("acquisition: no PHASE_LOCK within %0d records", records));
-    end else if (records > bound || records > 300) begin
-      error($sformatf("acquisition: PHASE_LOCK after %0d records (bound %0d)", records, bound));
+    if (aid_settled >= AidMinSettled) begin
+      real mean;
+      mean = aid_sum / real'(aid_settled);
+      if (mean < (1.0 - acq_aid_tolerance) * real'(cfg.bound_freq) ||
+          mean > (1.0 + acq_aid_tolerance) * real'(cfg.bound_freq)) begin
+        error($sformatf("acquisition: difference at the bound %.0f, BOUND_FREQ %0d", mean,
+                        cfg.bound_freq));
+      end
     end
+    if (sync_log2 == 14 && acq_coarse_phase != 0) begin
+      error($sformatf("acquisition: %0d coarse records in PHASE at S = 14", acq_coarse_phase));
+    end
+  endtask
+
+  // Closed-loop acquisitions at S = 14, where the bound acts
+  task automatic bound_acquisitions();
+    // From +20 ppm: a step, PHASE_LOCK, then the offset jumps by 2.5 ns (below
+    // STEP_THRESH), which the phase loop removes at the bound with the aid
+    set_enable(1'b0);
+    manual_word(DacNominal);
+    acq_start_given = 1'b0;
+    acq_disturb = ($urandom_range(1, 0) == 0 ? -1 : 1) * 64'sd163_840;
+    acq_relock_bound = 300;
+    acquire(14, 20.0, 300);
+    // From +0.5 ppm at an offset of 2 ns: PHASE without a step, at the bound
+    set_enable(1'b0);
+    manual_word(DacNominal);
+    acq_start_given = 1'b1;
+    acq_start_offset = ($urandom_range(1, 0) == 0 ? -1 : 1) * 64'sd131_072;
+    acq_disturb = 0;
+    acquire(14, 0.5, 300);
+    // Without measurement noise the difference settles at BOUND_FREQ closely
+    set_enable(1'b0);
+    manual_word(DacNominal);
+    acq_start_given = 1'b0;
+    acq_disturb = ($urandom_range(1, 0) == 0 ? -1 : 1) * 64'sd163_840;
+    noise_freq = 0;
+    acq_aid_tolerance = 0.02;
+    acquire(14, -5.0, 300);
+    noise_freq = 300_000;
+    acq_aid_tolerance = 0.2;
+    acq_disturb = 0;
+    acq_start_given = 1'b0;
+    set_cfg(reset_cfg());
+    noise_offset = 1500;
+    $display("servo: acquisitions at S = 14 done at cycle %0d, %0d errors", cycle, n_errors);
   endtask
 
   // ===========================================================================
@@ -928,6 +1753,9 @@ module wtt_unit_servo_tb
     n_errors = 0;
     n_checks = 0;
     cycle = 0;
+    cause_open = 1'b0;
+    cause_cycle = 0;
+    load_latency_max = 0;
     loads_seen = 0;
     count_loads = 1'b0;
     steps_seen = 0;
@@ -964,9 +1792,30 @@ module wtt_unit_servo_tb
 
     need_resync = 1'b0;
     need_resync_shown = 1'b0;
+    acq_trace = $test$plusargs("TRACE");
+    acq_start_given = 1'b0;
+    acq_start_offset = 0;
+    acq_disturb = 0;
+    acq_aid_tolerance = 0.2;
+    acq_relock_bound = 300;
     if ($value$plusargs("ACQUIRE=%d", acq_log2)) begin
+      real         start_ps;
+      real         disturb_ps;
+      int unsigned step_thresh;
+      // +PHASE_BOUND is the bound on records to PHASE_LOCK, not the register
       if (!$value$plusargs("PPM=%f", acq_ppm)) acq_ppm = 20.0;
       if (!$value$plusargs("PHASE_BOUND=%d", acq_bound)) acq_bound = 300;
+      if ($value$plusargs("START_PS=%f", start_ps)) begin
+        acq_start_given  = 1'b1;
+        acq_start_offset = longint'(start_ps * 65.536);
+      end
+      if ($value$plusargs("DISTURB_PS=%f", disturb_ps)) acq_disturb = longint'(disturb_ps * 65.536);
+      void'($value$plusargs("RELOCK_BOUND=%d", acq_relock_bound));
+      // diagnostics only: another STEP_THRESH for the acquisition
+      if ($value$plusargs("STEP_THRESH=%d", step_thresh)) begin
+        step_thresh_override = 1'b1;
+        step_thresh_value = step_thresh;
+      end
       acquire(acq_log2, acq_ppm, acq_bound);
       $display("servo: %0d comparisons, %0d steps, %0d dac loads, %0d cycles", n_checks,
                model.steps_issued, model.loads, cycle);
@@ -977,6 +1826,8 @@ module wtt_unit_servo_tb
     end
     directed();
     $display("servo: directed part done at cycle %0d, %0d errors", cycle, n_errors);
+    directed_bound();
+    bound_acquisitions();
     random_events(count);
 
     // Every rule must have been taken at least once
@@ -990,10 +1841,20 @@ module wtt_unit_servo_tb
     end
     $display("servo: %0d comparisons, %0d steps, %0d dac loads, %0d cycles", n_checks,
              model.steps_issued, model.loads, cycle);
+    check_latency("directed and random");
     $write("servo: rules taken:");
     for (int i = 0; i < COV_COUNT; i++) begin
       rule = cov_e'(i);
       $write(" %s=%0d", rule.name(), model.cov[i]);
+    end
+    $write("\n");
+    $write("servo: bound rules taken:");
+    for (int i = 0; i < COVB_COUNT; i++) begin
+      $write(" %s=%0d", covb_name(i), model.covb[i]);
+      if (model.covb[i] == 0) begin
+        $display("\nservo: bound rule not exercised: %s", covb_name(i));
+        missing++;
+      end
     end
     $write("\n");
     if (missing != 0) error($sformatf("%0d rules never exercised", missing));
