@@ -1478,8 +1478,10 @@ counters, so freq_bad keeps counting across them.
 
 Entry is allowed when the frequency error of the most recent frequency
 update of port s (the value of FREQ_ERROR) satisfies abs(y) <
-ENTRY_THRESH. A record that meets a frequency update in the same cycle is
-judged against the value before that update. STEP and PHASE both judge
+ENTRY_THRESH. Entry is judged in the cycle in which the record arrives,
+so a record that meets a frequency update in the same cycle is judged
+against the value before that update, and a record that waits in its
+buffer is not judged again. STEP and PHASE both judge
 an offset against STEP_THRESH: STEP steps on the first large record at an
 allowed entry, and PHASE steps after step_run large records. Every offset
 below STEP_THRESH is removed by the phase loop at the bound, so a relock
@@ -1546,11 +1548,11 @@ In PHASE the phase term is bounded. Let B = PHASE_BOUND x 2^16 and
 P0 = mul(PHASE_KP, e). When abs(P0) <= B the phase step is the loop step
 above and clears the bound flag. When abs(P0) > B the step is held at the
 bound: P = sign(P0) x B, dI = 0, so I' = I and W' = clamp(I + P, 0, MaxI),
-and the bound flag is set with the sign of P. The phase integrator
+and the bound flag is set with the sign of P0. The phase integrator
 therefore never winds up while the term is held.
 
 While the bound flag is set, every frequency update in PHASE makes an aid
-step. With h = +1 for a flag set by a positive P and h = -1 otherwise, it
+step. With h = +1 for a flag set by a positive P0 and h = -1 otherwise, it
 is the loop step above with
 
    e = clamp(y + h x BOUND_FREQ, -2^31, 2^31 - 1),
@@ -1632,8 +1634,9 @@ two consecutive cycles. The cycle in which it is high belongs to the
 operation that loaded, so the next decision comes one cycle later after
 every load. ``dac_word`` and ``dac_load``
 change at most 40 clk cycles after the cycle of the record or update that
-caused them (a loop step takes 26 cycles to dac_load), and state and flag changes
-reach STATUS within 80 cycles of their cause.
+caused them (a loop step takes 26 cycles to dac_load), counted from the end
+of the operation ahead of it when the servo was busy, and state and flag
+changes reach STATUS within 80 cycles of their cause.
 
 While SERVO_EN is low the state is IDLE, the lock flags are low and
 ``dac_word`` equals DAC_MANUAL. ``dac_load`` pulses in the first cycle of

@@ -1560,6 +1560,7 @@ module wtt_unit_servo_tb
     c = reset_cfg();
     c.phase_kp.shift = 5'(3 + sync_log2 - 17);
     c.phase_ki.shift = 5'(7 + sync_log2 - 17);
+    if (!step_thresh_override) c.step_thresh = c.step_thresh << (sync_log2 - 14);
     set_cfg(c);
     noise_offset = 400;
     plant_error  = longint'(-start_ppm * real'(PpmUnits));
@@ -1811,7 +1812,7 @@ module wtt_unit_servo_tb
       end
       if ($value$plusargs("DISTURB_PS=%f", disturb_ps)) acq_disturb = longint'(disturb_ps * 65.536);
       void'($value$plusargs("RELOCK_BOUND=%d", acq_relock_bound));
-      // diagnostics only: another STEP_THRESH for the acquisition
+      // another STEP_THRESH than the scaled reset value, for diagnosis
       if ($value$plusargs("STEP_THRESH=%d", step_thresh)) begin
         step_thresh_override = 1'b1;
         step_thresh_value = step_thresh;
