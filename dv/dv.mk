@@ -86,10 +86,13 @@ test: $(DV_BIN)
 	  $(DV_DIR)/known_issues.list 1 "$(DV_RUN_ARGS)"
 endif
 
+# Wall time depends on the load of the machine, so the load average at the
+# start and the rate over processor time are printed with the figure
 speed: $(DV_BIN)
+	@cut -d ' ' -f 1-3 /proc/loadavg 2>/dev/null | sed 's/^/load average at start /' || true
 	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) "speed $(SEED)" \
 	  $(DV_DIR)/known_issues.list 1 "$(DV_RUN_ARGS)"
-	@awk '/^SPEED cycles/ {c=$$3} /^WALL/ {w=$$2} END {if (w > 0) printf "%d local-clock cycles in %.1f s: %.0f cycles/s\n", c, w, c / w}' \
+	@awk '/^SPEED cycles/ {c=$$3} /^WALL/ {w=$$2} /^CPU/ {p=$$2} END {if (w > 0 && p > 0) printf "%d local-clock cycles in %.1f s: %.0f cycles/s (processor %.1f s: %.0f cycles/s)\n", c, w, c / w, p, c / p}' \
 	  $(DV_LOG_DIR)/speed_$(SEED).log
 
 steady-full:

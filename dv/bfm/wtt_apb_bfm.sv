@@ -57,11 +57,13 @@ module wtt_apb_bfm
   logic [         31:0] resp_rdata;
   logic                 resp_err;
 
+  // Requests are waited for on their edges, because Verilator re-evaluates a
+  // wait() condition on every pass of its scheduler, many times per clock edge.
   initial begin
     int unsigned waits;
     req_pending = 1'b0;
     forever begin
-      wait (req_pending);
+      while (!req_pending) @(req_pending);
       @(posedge pclk);
       paddr   <= req_addr;
       psel    <= 1'b1;
@@ -97,7 +99,7 @@ module wtt_apb_bfm
     req_write   = write;
     req_wdata   = wdata;
     req_pending = 1'b1;
-    wait (!req_pending);
+    while (req_pending) @(req_pending);
     rdata = resp_rdata;
     err   = resp_err;
     busy  = 1'b0;

@@ -209,7 +209,6 @@ module wtt_link_bfm
   } slot_t;
 
   slot_t            queue_slots         [ $];
-  event             slot_pushed;
 
   slot_t            held;
   bit               have_held;
@@ -509,7 +508,6 @@ module wtt_link_bfm
     end else begin
       queue_slots.push_back(s);
     end
-    ->slot_pushed;
   end
 
   // ===========================================================================
@@ -612,7 +610,11 @@ module wtt_link_bfm
       win_tag[i]  = -1;
     end
     forever begin
-      while (queue_slots.size() == 0) @(slot_pushed);
+      // An empty queue is polled on the transmit clock, because an event here
+      // costs Verilator a scheduler pass on every edge. The slot is then taken
+      // one edge late, which moves no receive edge while the PCS latencies
+      // exceed a clock period.
+      while (queue_slots.size() == 0) @(posedge tx_clk);
       cur = queue_slots.pop_front();
       if (!have_prev) begin
         prev = cur;
