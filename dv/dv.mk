@@ -11,7 +11,7 @@ TEST        ?=
 TEST_ARGS   ?=
 DV_RTL_F    ?= rtl/wtt.f rtl/wtt_sva.f formal/wtt_props.f
 DV_JOBS     ?= $(shell nproc)
-DV_COPT     ?= -O2
+DV_COPT     ?= -O3
 # Full-ratio steady state at the default sync interval, outside CI. The count
 # fills about two hours at the 3,131 cycles/s that make speed measured on this
 # machine under a load of about 18: 7,200 s x 3,131 = 22.5 M cycles, less about
@@ -53,7 +53,8 @@ DV_INCS := $(DV_DIR)/tb/wtt_tb_lib.svh $(DV_DIR)/tests/wtt_tests.svh \
 # DV_COPT goes to the per-cycle code and the runtime library only. The code
 # that runs once (construction, coverage point tables) keeps Verilator's
 # unoptimized default, because gcc took over 15 minutes on one such file of
-# the coverage bench at -O2 and 8 s at -O0.
+# the coverage bench at -O2 and 8 s at -O0. At -O3 the two-node bench runs
+# about 9% faster than at -O2, for about half again the compile time.
 DV_VFLAGS := --binary --timing --timescale 1fs/1fs --assert -Wall -Wno-fatal \
   --x-assign unique --x-initial unique --top-module wtt_tb_top -GLog2N=$(LOG2N) $(addprefix -G,$(DV_PARAMS)) \
   -I$(DV_DIR)/tb -I$(DV_DIR)/tests -j $(DV_JOBS) --output-groups 0 \
