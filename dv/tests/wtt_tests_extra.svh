@@ -12,6 +12,8 @@
       "steady_state":       if (run) test_steady_state();
       "holdover_relink":    if (run) test_holdover_relink();
       "master_step_relock": if (run) test_master_step_relock();
+      "master_step_bound":  if (run) test_master_step_bound();
+      "master_freq_change": if (run) test_master_freq_change();
       "lock_long_interval": if (run) test_lock_long_interval();
       "dac_saturation":     if (run) test_dac_saturation(1'b0);
       "dac_saturation_high": if (run) test_dac_saturation(1'b1);

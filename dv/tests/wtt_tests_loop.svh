@@ -10,7 +10,8 @@
   localparam longint SysIntervalCycles = 16_384;
   // Sync interval of the running test, which steady_state can lengthen
   longint            sys_interval_cycles = SysIntervalCycles;
-  localparam longint SysStepThresh = 64'd1_048_576;
+  // STEP_THRESH reset value, 3 ns
+  localparam longint SysStepThresh = 64'd196_608;
   localparam longint SysRailLeftRun = 16;
   localparam longint SysFiber10kmFs = 64'd49_000_000_000;
   localparam real    SysFsPerLsb = 1.0e6 / 65536.0;
@@ -284,7 +285,7 @@
 
   // Restart the whole slave node at a new oscillator error; the receive reset
   // is released last, so the link comes up with the servo already enabled
-  task automatic sys_restart_slave(real slave_ppm);
+  task automatic sys_restart_slave(real slave_ppm, int unsigned sync_log2 = 14);
     /*verilator no_inline_task*/
     u_s.rst_n = 1'b0;
     u_s.dmtd_rst_n = 1'b0;
@@ -297,7 +298,8 @@
     u_s.dmtd_rst_n = 1'b1;
     repeat (40) @(posedge u_s.pclk);
     configure_node(1'b1, xport);
-    sys_servo_config(14);
+    if (sync_log2 != 14) u_s.u_apb.wr(RegSyncCfg, sync_log2);
+    sys_servo_config(sync_log2);
     sys_clear_marks();
     u_s.u_apb.tt_enable(32'h1);
     u_s.rx_rst_n = '1;
@@ -501,22 +503,36 @@
   // lock_full_ratio: whole acquisition at the full DDMTD ratio (DR-2)
   // ===========================================================================
 
+  // +FULL_SYNC_LOG2 sets the sync interval (default 14). A third start near
+  // 0 ppm runs only at 14, because one start at 2^17 is over 4 M cycles.
+  // +FULL_PPM runs a single start from the given error.
   task automatic test_lock_full_ratio();
     /*verilator no_inline_task*/
-    localparam int unsigned Starts = 3;
+    localparam int unsigned MaxStarts = 3;
     localparam int unsigned HeldRecords = 4;
-    real ppm[Starts];
+    real         ppm[MaxStarts];
+    int unsigned s;
+    int unsigned starts;
+    if (!$value$plusargs("FULL_SYNC_LOG2=%d", s)) s = 14;
+    starts = (s == 14) ? MaxStarts : 2;
     ppm[0] = 20.0;
     ppm[1] = -20.0;
     ppm[2] = real'(rand_range(-500, 500)) / 1000.0;
-    watchdog_cycles = longint'(Starts) * (4 * SysCyclesPerMs + 340 * SysIntervalCycles);
+    if ($value$plusargs("FULL_PPM=%f", ppm[0])) starts = 1;
+    watchdog_cycles = longint'(starts) * (4 * SysCyclesPerMs + (340 + longint'(HeldRecords) + 2) *
+                                          (longint'(1) << s));
     if (Log2N != 14) begin
       fail($sformatf("lock_full_ratio needs the Log2N 14 build, this one is %0d", Log2N));
       return;
     end
+    if (s < 14 || s > 23) begin
+      fail($sformatf("FULL_SYNC_LOG2 %0d is outside 14 to 23", s));
+      return;
+    end
     sys_csv_open();
-    sys_loop_up(0, ppm[0], 1'b1);
-    for (int i = 0; i < Starts; i++) begin
+    sys_loop_up(0, ppm[0], 1'b1, SysFiber10kmFs, s);
+    bnd_arm();
+    for (int i = 0; i < int'(starts); i++) begin
       string       label;
       bit          got;
       real         fl_ms;
@@ -524,8 +540,9 @@
       int unsigned recs0;
       int unsigned records;
       int unsigned falls;
-      label = $sformatf("start %.3f ppm", ppm[i]);
-      if (i > 0) sys_restart_slave(ppm[i]);
+      int unsigned sets;
+      label = $sformatf("S = %0d, start %.3f ppm", s, ppm[i]);
+      if (i > 0) sys_restart_slave(ppm[i], s);
 
       // FREQ_LOCK from link-up
       sys_wait(0, 3 * SysCyclesPerMs, got);
@@ -540,7 +557,7 @@
       if (fl_ms > 2.0) fail($sformatf("%s: FREQ_LOCK %.3f ms after link-up", label, fl_ms));
 
       // Step, PHASE and PHASE_LOCK, with the state watched every cycle
-      sys_wait(1, 330 * SysIntervalCycles, got);
+      sys_wait(1, 330 * sys_interval_cycles, got);
       records = recs_seen - recs0;
       $display("%s: states %s, %0d returns to FREQ, %0d steps, %0d records since FREQ_LOCK",
                label, sys_state_trail, sys_freq_returns, sys_slave_steps, records);
@@ -562,15 +579,19 @@
         fail($sformatf("%s: state sequence %s", label, sys_state_trail));
       end
 
-      // Lock held over a few more records
+      // Lock held over a few more records, bound flag clear
       falls = sys_phase_lock_falls;
-      wait_recs(HeldRecords, (HeldRecords + 2) * SysIntervalCycles);
+      sets = bnd_set_count();
+      wait_recs(HeldRecords, longint'(HeldRecords + 2) * sys_interval_cycles);
       if (sys_phase_lock_falls != falls || sys_st.state != SERVO_PHASE || sys_freq_returns != 0) begin
         fail($sformatf("%s: lock not held over %0d records (state %s)", label, HeldRecords,
                        sys_st.state.name()));
       end
+      if (bnd_set_count() != sets) fail($sformatf("%s: at_bound set in steady state", label));
+      bnd_check_steady(label);
       sys_check_word_range("full ratio");
     end
+    bnd_report("full ratio");
     sys_csv_close();
   endtask
 
@@ -1250,4 +1271,492 @@
       if (cs1[CountTimeout] - cs0[CountTimeout] > 1) fail("more than one exchange timed out");
       if (seq_published(seq16)) fail("the exchange of the damaged DELAY_REQ was published");
     end
+  endtask
+
+  // ===========================================================================
+  // Phase-term bound on the slave node
+  // ===========================================================================
+
+  // Flag changes reach STATUS within 80 cycles of their cause
+  localparam longint      BndFlagDelay = 80;
+  // The word is compared with the integrator this long after its load
+  localparam longint      BndSpanDelay = 16;
+  localparam int unsigned BndReports = 4;
+  localparam int unsigned BndHeldRecords = 4;
+  localparam int unsigned BndRecordLimit = 300;
+
+  // Registers the expectations are taken from
+  bit          bnd_armed;
+  longint      bnd_kp_mant;
+  int unsigned bnd_kp_shift;
+  longint      bnd_bound;
+  longint      bnd_step_thresh;
+  longint      bnd_phase_thresh;
+  int unsigned bnd_phase_lock_run;
+  int unsigned bnd_step_run;
+
+  // Flag expected from the last record, due BndFlagDelay cycles after it
+  longint      bnd_due_cyc;
+  bit          bnd_due_set;
+  longint      bnd_due_offset;
+  logic [7:0]  bnd_due_epoch;
+
+  // Whole-run checks
+  int unsigned bnd_checked;
+  int unsigned bnd_checked_set;
+  int unsigned bnd_mismatches;
+  int unsigned bnd_sets;
+  bit          bnd_flag_q;
+  longint      bnd_outside_run;
+  int unsigned bnd_outside_errors;
+  longint      bnd_load_cyc;
+  int unsigned bnd_span_checked;
+  int unsigned bnd_span_errors;
+  longint      bnd_span_worst;
+
+  // Window after a disturbance
+  bit          bnd_watch;
+  int unsigned bnd_fine;
+  int unsigned bnd_coarse;
+  int unsigned bnd_old;
+  int unsigned bnd_inside_run;
+  longint      bnd_peak_offset;
+  longint      bnd_not_phase_cycles;
+  string       bnd_not_phase_state;
+
+  initial begin
+    bnd_armed = 1'b0;
+    bnd_watch = 1'b0;
+    bnd_flag_q = 1'b0;
+    bnd_due_cyc = 0;
+    bnd_load_cyc = 0;
+    bnd_outside_run = 0;
+    bnd_checked = 0;
+    bnd_checked_set = 0;
+    bnd_mismatches = 0;
+    bnd_sets = 0;
+    bnd_outside_errors = 0;
+    bnd_span_checked = 0;
+    bnd_span_errors = 0;
+    bnd_span_worst = 0;
+    bnd_window_clear();
+  end
+
+  function automatic void bnd_window_clear();
+    bnd_fine = 0;
+    bnd_coarse = 0;
+    bnd_old = 0;
+    bnd_inside_run = 0;
+    bnd_peak_offset = 0;
+    bnd_not_phase_cycles = 0;
+    bnd_not_phase_state = "";
+  endfunction
+
+  function automatic int unsigned bnd_set_count();
+    return bnd_sets;
+  endfunction
+
+  function automatic bit bnd_large(wtt_xrec_t r);
+    return !r.coarse && (r.offset_wide || sys_abs64(r.offset) > bnd_step_thresh);
+  endfunction
+
+  // Phase term of a record against the bound: e = -offset, clamped, and
+  // mul(PHASE_KP, e) truncated toward zero
+  function automatic bit bnd_held(longint offset);
+    longint error;
+    longint product;
+    error = -offset;
+    if (error > 64'sd2147483647) error = 64'sd2147483647;
+    if (error < -64'sd2147483648) error = -64'sd2147483648;
+    product = (bnd_kp_mant * sys_abs64(error)) >>> bnd_kp_shift;
+    if (product > (64'sd1 <<< 36)) product = 64'sd1 <<< 36;
+    return product > (bnd_bound <<< 16);
+  endfunction
+
+  function automatic void bnd_record(wtt_xrec_t r);
+    if (r.local_epoch != now_s.epoch) begin
+      if (bnd_watch) bnd_old++;
+      return;
+    end
+    if (r.coarse) begin
+      if (bnd_watch) begin
+        bnd_coarse++;
+        if (bnd_coarse <= BndReports) begin
+          $display("coarse record seq %0d at %.3f ms, state %s, true offset %.1f ps", r.seq,
+                   real'($time) / 1.0e12, sys_st.state.name(), sys_true_offset_ps());
+        end
+      end
+      return;
+    end
+    if (bnd_watch) begin
+      bnd_fine++;
+      if (!r.offset_wide && sys_abs64(r.offset) > bnd_peak_offset) begin
+        bnd_peak_offset = sys_abs64(r.offset);
+      end
+      if (!r.offset_wide && sys_abs64(r.offset) < bnd_phase_thresh) bnd_inside_run++;
+      else bnd_inside_run = 0;
+    end
+    if (!bnd_large(r)) begin
+      bnd_due_cyc = u_s.cycles + BndFlagDelay;
+      bnd_due_set = bnd_held(r.offset);
+      bnd_due_offset = r.offset;
+      bnd_due_epoch = now_s.epoch;
+    end
+  endfunction
+
+  always @(negedge clk_s) begin
+    if (bnd_armed && u_s.rst_n) begin
+      if (u_s.rec_valid) bnd_record(u_s.rec);
+
+      // Flag after a phase update, for records the phase loop took
+      if (bnd_due_cyc != 0 && u_s.cycles >= bnd_due_cyc) begin
+        if (sys_st.state == SERVO_PHASE && now_s.epoch == bnd_due_epoch) begin
+          bnd_checked++;
+          if (bnd_due_set) bnd_checked_set++;
+          if (sys_st.at_bound != bnd_due_set) begin
+            bnd_mismatches++;
+            if (bnd_mismatches <= BndReports) begin
+              $display("at_bound %0d after a record with offset %.1f ps, expected %0d (%.3f ms)",
+                       sys_st.at_bound, real'(bnd_due_offset) / LsbPerPs, bnd_due_set,
+                       real'($time) / 1.0e12);
+            end
+          end
+        end
+        bnd_due_cyc = 0;
+      end
+
+      // Flag clear outside PHASE
+      if (sys_st.at_bound && sys_st.state != SERVO_PHASE) begin
+        bnd_outside_run++;
+        if (bnd_outside_run == BndFlagDelay) begin
+          bnd_outside_errors++;
+          $display("at_bound set in %s for %0d cycles (%.3f ms)", sys_st.state.name(),
+                   BndFlagDelay, real'($time) / 1.0e12);
+        end
+      end else begin
+        bnd_outside_run = 0;
+      end
+      if (sys_st.at_bound && !bnd_flag_q) bnd_sets++;
+
+      // Output within PHASE_BOUND of the integrator in PHASE, off the rails
+      if (u_s.dac_load) bnd_load_cyc = u_s.cycles;
+      else if (bnd_load_cyc != 0 && u_s.cycles == bnd_load_cyc + BndSpanDelay) begin
+        if (sys_st.state == SERVO_PHASE && u_s.dac_word != '0 && u_s.dac_word != '1) begin
+          longint span;
+          span = longint'(u_s.dac_word) - (longint'($unsigned(sys_st.integrator)) >>> 12);
+          span = sys_abs64(span);
+          bnd_span_checked++;
+          if (span > bnd_span_worst) bnd_span_worst = span;
+          if (span > bnd_bound + 1) begin
+            bnd_span_errors++;
+            if (bnd_span_errors <= BndReports) begin
+              $display("word %h is %0d codes from the integrator %h in PHASE (%.3f ms)",
+                       u_s.dac_word, span, sys_st.integrator, real'($time) / 1.0e12);
+            end
+          end
+        end
+        bnd_load_cyc = 0;
+      end
+
+      if (bnd_watch && sys_st.state != SERVO_PHASE) begin
+        if (bnd_not_phase_cycles == 0) bnd_not_phase_state = sys_st.state.name();
+        bnd_not_phase_cycles++;
+      end
+    end
+    bnd_flag_q = sys_st.at_bound;
+  end
+
+  // Expectations from the slave's registers, after the gains are written
+  task automatic bnd_arm();
+    /*verilator no_inline_task*/
+    logic [31:0] value;
+    u_s.u_apb.rd(RegPhaseKp, value);
+    bnd_kp_mant = longint'(value[15:0]);
+    bnd_kp_shift = int'(value[20:16]);
+    u_s.u_apb.rd(RegPhaseBound, value);
+    bnd_bound = longint'(value[15:0]);
+    u_s.u_apb.rd(RegStepThresh, value);
+    bnd_step_thresh = longint'(value);
+    u_s.u_apb.rd(RegPhaseThresh, value);
+    bnd_phase_thresh = longint'(value);
+    u_s.u_apb.rd(RegRuns, value);
+    bnd_phase_lock_run = (value[15:8] == 0) ? 1 : int'(value[15:8]);
+    bnd_step_run = (value[31:24] == 0) ? 1 : int'(value[31:24]);
+    $display("bound %0d codes, STEP_THRESH %.3f ns, PHASE_KP %0d shift %0d, held above %.1f ps",
+             bnd_bound, real'(bnd_step_thresh) / 65536.0, bnd_kp_mant, bnd_kp_shift,
+             real'((bnd_bound << 16 << bnd_kp_shift) / ((bnd_kp_mant == 0) ? 1 : bnd_kp_mant)) /
+             LsbPerPs);
+    bnd_armed = 1'b1;
+  endtask
+
+  // SERVO_STATE in steady state: PHASE, PHASE_LOCK, at_bound clear
+  task automatic bnd_check_steady(string label);
+    /*verilator no_inline_task*/
+    logic [31:0] state;
+    u_s.u_apb.rd(RegServoState, state);
+    $display("%s: SERVO_STATE %h in steady state", label, state);
+    if (state[2:0] != 3'(SERVO_PHASE) || !state[4]) begin
+      fail($sformatf("%s: SERVO_STATE %h, expected PHASE with PHASE_LOCK", label, state));
+    end
+    if (state[8]) fail($sformatf("%s: SERVO_STATE.at_bound set in steady state", label));
+  endtask
+
+  function automatic void bnd_report(string label);
+    $display("%s: at_bound checked after %0d records (%0d at the bound), set %0d times, %s %0d",
+             label, bnd_checked, bnd_checked_set, bnd_sets, "worst word-to-integrator span",
+             bnd_span_worst);
+    if (bnd_checked == 0) fail($sformatf("%s: no record was checked against the bound", label));
+    if (bnd_mismatches != 0) fail($sformatf("%s: at_bound wrong after %0d records", label,
+                                            bnd_mismatches));
+    if (bnd_outside_errors != 0) fail($sformatf("%s: at_bound set outside PHASE", label));
+    if (bnd_span_errors != 0) begin
+      fail($sformatf("%s: word beyond PHASE_BOUND from the integrator after %0d loads", label,
+                     bnd_span_errors));
+    end
+  endfunction
+
+  // Lock at S = 2^14, then a few records with the flag clear
+  task automatic bnd_lock_up(real slave_ppm, output bit ok);
+    /*verilator no_inline_task*/
+    int unsigned sets;
+    sys_loop_up(0, slave_ppm, 1'b1);
+    bnd_arm();
+    sys_acquire("initial lock", ok, 1'b1);
+    if (!ok) return;
+    sets = bnd_sets;
+    wait_recs(BndHeldRecords, longint'(BndHeldRecords + 2) * sys_interval_cycles);
+    if (bnd_sets != sets) fail("at_bound set in steady state before the disturbance");
+    bnd_check_steady("before the disturbance");
+  endtask
+
+  // A disturbance that the bound must remove: every record fine, state held
+  // in PHASE, no step, HOLDOVER or FREQ, and the offset back inside
+  // PHASE_THRESH for phase_lock_run records with PHASE_LOCK set
+  task automatic bnd_follow(string label, output int unsigned taken, output bit regained);
+    /*verilator no_inline_task*/
+    int unsigned recs0;
+    int unsigned steps0;
+    int unsigned falls_p0;
+    int unsigned falls_f0;
+    int unsigned holdovers0;
+    int unsigned returns0;
+    int unsigned fell_at;
+    recs0 = recs_seen;
+    steps0 = sys_slave_steps;
+    falls_p0 = sys_phase_lock_falls;
+    falls_f0 = sys_freq_lock_falls;
+    holdovers0 = sys_holdover_entries;
+    returns0 = sys_freq_returns;
+    fell_at = 0;
+    taken = 0;
+    regained = 1'b0;
+    while (recs_seen - recs0 < BndRecordLimit) begin
+      taken = recs_seen - recs0;
+      wait_recs(1, 4 * sys_interval_cycles);
+      if (recs_seen - recs0 == taken) break;
+      repeat (int'(BndFlagDelay) + 20) @(negedge clk_s);
+      taken = recs_seen - recs0;
+      if (fell_at == 0 && sys_phase_lock_falls != falls_p0) begin
+        fell_at = taken;
+        $display("%s: PHASE_LOCK fell at record %0d", label, taken);
+      end
+      if (bnd_coarse != 0) begin
+        fail($sformatf("%s: coarse record among the first %0d after the disturbance", label,
+                       taken));
+        break;
+      end
+      if (bnd_not_phase_cycles != 0) begin
+        fail($sformatf("%s: left PHASE for %s by record %0d", label, bnd_not_phase_state, taken));
+        break;
+      end
+      if (sys_slave_steps != steps0) begin
+        fail($sformatf("%s: the slave stepped by record %0d", label, taken));
+        break;
+      end
+      if (sys_holdover_entries != holdovers0 || sys_freq_returns != returns0 ||
+          sys_freq_lock_falls != falls_f0) begin
+        fail($sformatf("%s: HOLDOVER or FREQ by record %0d (states %s)", label, taken,
+                       sys_state_trail));
+        break;
+      end
+      if (bnd_inside_run >= bnd_phase_lock_run && sys_st.phase_lock) begin
+        regained = 1'b1;
+        break;
+      end
+    end
+    $display("%s: %s, %s after %0d exchanges, peak offset %.1f ps, %0d fine and %0d coarse %s",
+             label, (fell_at == 0) ? "PHASE_LOCK held" : "PHASE_LOCK fell",
+             regained ? "lock and PHASE_THRESH regained" : "not regained", taken,
+             real'(bnd_peak_offset) / LsbPerPs, bnd_fine, bnd_coarse, "records");
+    if (!regained && errors == 0) begin
+      fail($sformatf("%s: PHASE_LOCK not regained within %0d exchanges", label, BndRecordLimit));
+    end
+  endtask
+
+  // Lock held and the flag clear over a few more records
+  task automatic bnd_hold(string label);
+    /*verilator no_inline_task*/
+    int unsigned falls;
+    int unsigned sets;
+    falls = sys_phase_lock_falls;
+    sets = bnd_sets;
+    wait_recs(BndHeldRecords, longint'(BndHeldRecords + 2) * sys_interval_cycles);
+    if (sys_phase_lock_falls != falls) fail($sformatf("%s: PHASE_LOCK not held", label));
+    if (bnd_sets != sets) fail($sformatf("%s: at_bound set in steady state", label));
+    bnd_check_steady(label);
+    $display("%s: true offset %.1f ps", label, sys_true_offset_ps());
+  endtask
+
+  // ===========================================================================
+  // master_step_bound: master time step under a locked slave
+  // ===========================================================================
+
+  // +STEP_PS gives the step in ps. Below STEP_THRESH the bound removes it in
+  // PHASE; above it the slave steps once after step_run large records.
+  task automatic test_master_step_bound();
+    /*verilator no_inline_task*/
+    real         step_ps;
+    longint      subsec;
+    bit          ok;
+    bit          regained;
+    int unsigned taken;
+    int unsigned sets0;
+    int unsigned checked_set0;
+    string       label;
+    if (!$value$plusargs("STEP_PS=%f", step_ps)) step_ps = 2000.0;
+    label = $sformatf("master step %.1f ps", step_ps);
+    watchdog_cycles = 4 * SysCyclesPerMs + (330 + longint'(BndRecordLimit) + 40) * SysIntervalCycles;
+    sys_csv_open();
+    bnd_lock_up(4.0, ok);
+    if (!ok) begin
+      bnd_report(label);
+      sys_csv_close();
+      return;
+    end
+    subsec = longint'(step_ps * LsbPerPs);
+    sets0 = bnd_sets;
+    checked_set0 = bnd_checked_set;
+    bnd_window_clear();
+
+    if (sys_abs64(subsec) < bnd_step_thresh) begin
+      // Removed at the bound
+      $display("%s (%0d LSB), below STEP_THRESH, Log2N %0d", label, subsec, Log2N);
+      bnd_watch = 1'b1;
+      u_m.u_apb.tt_step(0, subsec, 1'b0);
+      bnd_follow(label, taken, regained);
+      bnd_watch = 1'b0;
+      $display("%s: at_bound set %0d times, %0d records at the bound", label, bnd_sets - sets0,
+               bnd_checked_set - checked_set0);
+      if (absr(step_ps) >= 2000.0 && bnd_sets == sets0) begin
+        fail($sformatf("%s: at_bound never set after the step", label));
+      end
+      if (regained) bnd_hold(label);
+    end else begin
+      // Stepped after step_run large records
+      int unsigned steps0;
+      int unsigned falls_p;
+      int unsigned recs1;
+      longint      start;
+      bit          got;
+      $display("%s (%0d LSB), above STEP_THRESH, Log2N %0d", label, subsec, Log2N);
+      steps0 = sys_slave_steps;
+      falls_p = sys_phase_lock_falls;
+      sys_large_recs = 0;
+      sys_hold_moves = 0;
+      sys_watch_hold = 1'b1;
+      bnd_watch = 1'b1;
+      u_m.u_apb.tt_step(0, subsec, 1'b0);
+      start = u_s.cycles;
+      while (sys_slave_steps == steps0 &&
+             u_s.cycles - start < (longint'(bnd_step_run) + 8) * sys_interval_cycles) begin
+        @(posedge clk_s);
+      end
+      $display("%s: slave stepped %0d times after %0d large records (step_run %0d)", label,
+               sys_slave_steps - steps0, sys_large_recs, bnd_step_run);
+      if (sys_slave_steps == steps0) fail($sformatf("%s: the slave never stepped", label));
+      else if (sys_large_recs != bnd_step_run) begin
+        fail($sformatf("%s: slave stepped after %0d large records", label, sys_large_recs));
+      end
+      if (sys_hold_moves != 0) fail($sformatf("%0d word loads after large records", sys_hold_moves));
+      repeat (200) @(posedge clk_s);
+      sys_watch_hold = 1'b0;
+      if (sys_phase_lock_falls == falls_p) fail("PHASE_LOCK did not fall at the slave step");
+      recs1 = recs_seen;
+      sys_wait(1, 330 * sys_interval_cycles, got);
+      bnd_watch = 1'b0;
+      if (!got) fail($sformatf("%s: no PHASE_LOCK within 330 intervals of the slave step", label));
+      else begin
+        $display("%s: PHASE_LOCK %0d exchanges after the slave step, %0d coarse records", label,
+                 recs_seen - recs1, bnd_coarse);
+        if (recs_seen - recs1 > BndRecordLimit) fail($sformatf("%s: relock took %0d exchanges",
+                                                               label, recs_seen - recs1));
+        bnd_hold(label);
+      end
+      if (sys_slave_steps - steps0 != 1) begin
+        fail($sformatf("%s: the slave stepped %0d times", label, sys_slave_steps - steps0));
+      end
+    end
+    if (sys_holdover_entries != 0) fail($sformatf("%s: HOLDOVER entered", label));
+    if (sys_freq_returns != 0 || sys_freq_lock_falls != 0) begin
+      fail($sformatf("%s: FREQ entered again (states %s)", label, sys_state_trail));
+    end
+    bnd_report(label);
+    sys_check_word_range(label);
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // master_freq_change: master oscillator moved under a locked slave
+  // ===========================================================================
+
+  // +FREQ_PPM gives the change. The master's servo is off, so its word
+  // follows DAC_MANUAL.
+  task automatic test_master_freq_change();
+    /*verilator no_inline_task*/
+    localparam real CodesPerPpm = 524288.0 / 50.0;
+    real         ppm;
+    bit          ok;
+    bit          regained;
+    int unsigned taken;
+    int unsigned sets0;
+    int unsigned checked_set0;
+    logic [31:0] manual;
+    logic [19:0] word;
+    string       label;
+    if (!$value$plusargs("FREQ_PPM=%f", ppm)) ppm = 0.5;
+    label = $sformatf("master frequency %.2f ppm", ppm);
+    watchdog_cycles = 4 * SysCyclesPerMs + (330 + longint'(BndRecordLimit) + 40) * SysIntervalCycles;
+    sys_csv_open();
+    bnd_lock_up(-3.0, ok);
+    if (!ok) begin
+      bnd_report(label);
+      sys_csv_close();
+      return;
+    end
+    sets0 = bnd_sets;
+    checked_set0 = bnd_checked_set;
+    bnd_window_clear();
+    u_m.u_apb.rd(RegDacManual, manual);
+    word = manual[19:0] + 20'(int'(ppm * CodesPerPpm));
+    $display("%s: master DAC_MANUAL %h to %h, Log2N %0d", label, manual[19:0], word, Log2N);
+    bnd_watch = 1'b1;
+    u_m.u_apb.wr(RegDacManual, {12'h0, word});
+    repeat (100) @(posedge clk_m);
+    $display("%s: master oscillator now %.3f ppm off nominal", label, u_m.u_vcxo.ppm_now);
+    if (u_m.u_vcxo.dac_word_latched != word) begin
+      fail($sformatf("%s: the master's DAC holds %h, not %h", label, u_m.u_vcxo.dac_word_latched,
+                     word));
+    end
+    bnd_follow(label, taken, regained);
+    bnd_watch = 1'b0;
+    $display("%s: at_bound set %0d times, %0d records at the bound", label, bnd_sets - sets0,
+             bnd_checked_set - checked_set0);
+    if (regained) bnd_hold(label);
+    if (sys_holdover_entries != 0) fail($sformatf("%s: HOLDOVER entered", label));
+    if (sys_freq_returns != 0 || sys_freq_lock_falls != 0) begin
+      fail($sformatf("%s: FREQ entered again (states %s)", label, sys_state_trail));
+    end
+    bnd_report(label);
+    sys_check_word_range(label);
+    sys_csv_close();
   endtask
