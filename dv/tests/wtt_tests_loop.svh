@@ -540,7 +540,7 @@
       int unsigned recs0;
       int unsigned records;
       int unsigned falls;
-      int unsigned sets;
+      longint      sets;
       label = $sformatf("S = %0d, start %.3f ppm", s, ppm[i]);
       if (i > 0) sys_restart_slave(ppm[i], s);
 
@@ -582,7 +582,7 @@
       // Lock held over a few more records, bound flag clear
       falls = sys_phase_lock_falls;
       sets = bnd_set_count();
-      wait_recs(HeldRecords, longint'(HeldRecords + 2) * sys_interval_cycles);
+      wait_recs(HeldRecords, (longint'(HeldRecords) + 2) * sys_interval_cycles);
       if (sys_phase_lock_falls != falls || sys_st.state != SERVO_PHASE || sys_freq_returns != 0) begin
         fail($sformatf("%s: lock not held over %0d records (state %s)", label, HeldRecords,
                        sys_st.state.name()));
@@ -1305,8 +1305,7 @@
   int unsigned bnd_checked;
   int unsigned bnd_checked_set;
   int unsigned bnd_mismatches;
-  int unsigned bnd_sets;
-  bit          bnd_flag_q;
+  longint      bnd_high_cycles;
   longint      bnd_outside_run;
   int unsigned bnd_outside_errors;
   longint      bnd_load_cyc;
@@ -1327,14 +1326,13 @@
   initial begin
     bnd_armed = 1'b0;
     bnd_watch = 1'b0;
-    bnd_flag_q = 1'b0;
     bnd_due_cyc = 0;
     bnd_load_cyc = 0;
     bnd_outside_run = 0;
     bnd_checked = 0;
     bnd_checked_set = 0;
     bnd_mismatches = 0;
-    bnd_sets = 0;
+    bnd_high_cycles = 0;
     bnd_outside_errors = 0;
     bnd_span_checked = 0;
     bnd_span_errors = 0;
@@ -1352,8 +1350,9 @@
     bnd_not_phase_state = "";
   endfunction
 
-  function automatic int unsigned bnd_set_count();
-    return bnd_sets;
+  // Cycles with the flag set, so that a flag set from reset also counts
+  function automatic longint bnd_set_count();
+    return bnd_high_cycles;
   endfunction
 
   function automatic bit bnd_large(wtt_xrec_t r);
@@ -1436,7 +1435,7 @@
       end else begin
         bnd_outside_run = 0;
       end
-      if (sys_st.at_bound && !bnd_flag_q) bnd_sets++;
+      if (sys_st.at_bound) bnd_high_cycles++;
 
       // Output within PHASE_BOUND of the integrator in PHASE, off the rails
       if (u_s.dac_load) bnd_load_cyc = u_s.cycles;
@@ -1463,7 +1462,6 @@
         bnd_not_phase_cycles++;
       end
     end
-    bnd_flag_q = sys_st.at_bound;
   end
 
   // Expectations from the slave's registers, after the gains are written
@@ -1502,9 +1500,9 @@
   endtask
 
   function automatic void bnd_report(string label);
-    $display("%s: at_bound checked after %0d records (%0d at the bound), set %0d times, %s %0d",
-             label, bnd_checked, bnd_checked_set, bnd_sets, "worst word-to-integrator span",
-             bnd_span_worst);
+    $display("%s: at_bound checked after %0d records (%0d at the bound), set for %0d cycles, %s %0d",
+             label, bnd_checked, bnd_checked_set, bnd_high_cycles,
+             "worst word-to-integrator span", bnd_span_worst);
     if (bnd_checked == 0) fail($sformatf("%s: no record was checked against the bound", label));
     if (bnd_mismatches != 0) fail($sformatf("%s: at_bound wrong after %0d records", label,
                                             bnd_mismatches));
@@ -1518,22 +1516,23 @@
   // Lock at S = 2^14, then a few records with the flag clear
   task automatic bnd_lock_up(real slave_ppm, output bit ok);
     /*verilator no_inline_task*/
-    int unsigned sets;
+    longint sets;
     sys_loop_up(0, slave_ppm, 1'b1);
     bnd_arm();
     sys_acquire("initial lock", ok, 1'b1);
     if (!ok) return;
-    sets = bnd_sets;
-    wait_recs(BndHeldRecords, longint'(BndHeldRecords + 2) * sys_interval_cycles);
-    if (bnd_sets != sets) fail("at_bound set in steady state before the disturbance");
+    sets = bnd_high_cycles;
+    wait_recs(BndHeldRecords, (longint'(BndHeldRecords) + 2) * sys_interval_cycles);
+    if (bnd_high_cycles != sets) fail("at_bound set in steady state before the disturbance");
     bnd_check_steady("before the disturbance");
   endtask
 
   // A disturbance that the bound must remove: every record fine, state held
   // in PHASE, no step, HOLDOVER or FREQ, and the offset back inside
   // PHASE_THRESH for phase_lock_run records with PHASE_LOCK set
-  task automatic bnd_follow(string label, output int unsigned taken, output bit regained);
+  task automatic bnd_follow(string label, output bit regained);
     /*verilator no_inline_task*/
+    int unsigned taken;
     int unsigned recs0;
     int unsigned steps0;
     int unsigned falls_p0;
@@ -1541,6 +1540,8 @@
     int unsigned holdovers0;
     int unsigned returns0;
     int unsigned fell_at;
+    string       lock_text;
+    string       end_text;
     recs0 = recs_seen;
     steps0 = sys_slave_steps;
     falls_p0 = sys_phase_lock_falls;
@@ -1556,10 +1557,7 @@
       if (recs_seen - recs0 == taken) break;
       repeat (int'(BndFlagDelay) + 20) @(negedge clk_s);
       taken = recs_seen - recs0;
-      if (fell_at == 0 && sys_phase_lock_falls != falls_p0) begin
-        fell_at = taken;
-        $display("%s: PHASE_LOCK fell at record %0d", label, taken);
-      end
+      if (fell_at == 0 && sys_phase_lock_falls != falls_p0) fell_at = taken;
       if (bnd_coarse != 0) begin
         fail($sformatf("%s: coarse record among the first %0d after the disturbance", label,
                        taken));
@@ -1584,10 +1582,12 @@
         break;
       end
     end
+    lock_text = (fell_at == 0) ? "PHASE_LOCK held" : $sformatf("PHASE_LOCK fell at record %0d",
+                                                                 fell_at);
+    end_text = regained ? "lock and PHASE_THRESH regained" : "not regained";
     $display("%s: %s, %s after %0d exchanges, peak offset %.1f ps, %0d fine and %0d coarse %s",
-             label, (fell_at == 0) ? "PHASE_LOCK held" : "PHASE_LOCK fell",
-             regained ? "lock and PHASE_THRESH regained" : "not regained", taken,
-             real'(bnd_peak_offset) / LsbPerPs, bnd_fine, bnd_coarse, "records");
+             label, lock_text, end_text, taken, real'(bnd_peak_offset) / LsbPerPs, bnd_fine,
+             bnd_coarse, "records");
     if (!regained && errors == 0) begin
       fail($sformatf("%s: PHASE_LOCK not regained within %0d exchanges", label, BndRecordLimit));
     end
@@ -1597,12 +1597,12 @@
   task automatic bnd_hold(string label);
     /*verilator no_inline_task*/
     int unsigned falls;
-    int unsigned sets;
+    longint      sets;
     falls = sys_phase_lock_falls;
-    sets = bnd_sets;
-    wait_recs(BndHeldRecords, longint'(BndHeldRecords + 2) * sys_interval_cycles);
+    sets = bnd_high_cycles;
+    wait_recs(BndHeldRecords, (longint'(BndHeldRecords) + 2) * sys_interval_cycles);
     if (sys_phase_lock_falls != falls) fail($sformatf("%s: PHASE_LOCK not held", label));
-    if (bnd_sets != sets) fail($sformatf("%s: at_bound set in steady state", label));
+    if (bnd_high_cycles != sets) fail($sformatf("%s: at_bound set in steady state", label));
     bnd_check_steady(label);
     $display("%s: true offset %.1f ps", label, sys_true_offset_ps());
   endtask
@@ -1619,8 +1619,7 @@
     longint      subsec;
     bit          ok;
     bit          regained;
-    int unsigned taken;
-    int unsigned sets0;
+    longint      sets0;
     int unsigned checked_set0;
     string       label;
     if (!$value$plusargs("STEP_PS=%f", step_ps)) step_ps = 2000.0;
@@ -1634,7 +1633,7 @@
       return;
     end
     subsec = longint'(step_ps * LsbPerPs);
-    sets0 = bnd_sets;
+    sets0 = bnd_high_cycles;
     checked_set0 = bnd_checked_set;
     bnd_window_clear();
 
@@ -1643,11 +1642,11 @@
       $display("%s (%0d LSB), below STEP_THRESH, Log2N %0d", label, subsec, Log2N);
       bnd_watch = 1'b1;
       u_m.u_apb.tt_step(0, subsec, 1'b0);
-      bnd_follow(label, taken, regained);
+      bnd_follow(label, regained);
       bnd_watch = 1'b0;
-      $display("%s: at_bound set %0d times, %0d records at the bound", label, bnd_sets - sets0,
-               bnd_checked_set - checked_set0);
-      if (absr(step_ps) >= 2000.0 && bnd_sets == sets0) begin
+      $display("%s: at_bound set for %0d cycles, %0d records at the bound", label,
+               bnd_high_cycles - sets0, bnd_checked_set - checked_set0);
+      if (absr(step_ps) >= 2000.0 && bnd_high_cycles == sets0) begin
         fail($sformatf("%s: at_bound never set after the step", label));
       end
       if (regained) bnd_hold(label);
@@ -1717,8 +1716,7 @@
     real         ppm;
     bit          ok;
     bit          regained;
-    int unsigned taken;
-    int unsigned sets0;
+    longint      sets0;
     int unsigned checked_set0;
     logic [31:0] manual;
     logic [19:0] word;
@@ -1733,7 +1731,7 @@
       sys_csv_close();
       return;
     end
-    sets0 = bnd_sets;
+    sets0 = bnd_high_cycles;
     checked_set0 = bnd_checked_set;
     bnd_window_clear();
     u_m.u_apb.rd(RegDacManual, manual);
@@ -1747,10 +1745,10 @@
       fail($sformatf("%s: the master's DAC holds %h, not %h", label, u_m.u_vcxo.dac_word_latched,
                      word));
     end
-    bnd_follow(label, taken, regained);
+    bnd_follow(label, regained);
     bnd_watch = 1'b0;
-    $display("%s: at_bound set %0d times, %0d records at the bound", label, bnd_sets - sets0,
-             bnd_checked_set - checked_set0);
+    $display("%s: at_bound set for %0d cycles, %0d records at the bound", label,
+             bnd_high_cycles - sets0, bnd_checked_set - checked_set0);
     if (regained) bnd_hold(label);
     if (sys_holdover_entries != 0) fail($sformatf("%s: HOLDOVER entered", label));
     if (sys_freq_returns != 0 || sys_freq_lock_falls != 0) begin
