@@ -9,6 +9,11 @@ SEED        ?= 1
 TEST        ?=
 # Plusargs of a single TEST, for example +SS_EXCHANGES=200
 TEST_ARGS   ?=
+# Test list of a suite run, and the ratio whose entries it runs (entries
+# tagged +LOG2N=14 run on the 2^14 bench, the others on the 2^10 bench).
+# DV_SELECT= runs every entry on the bench of LOG2N.
+TEST_LIST   ?= $(DV_DIR)/tests.list
+DV_SELECT   ?= $(LOG2N)
 DV_RTL_F    ?= rtl/wtt.f rtl/wtt_sva.f formal/wtt_props.f
 DV_JOBS     ?= $(shell nproc)
 DV_COPT     ?= -O2
@@ -67,7 +72,7 @@ export OBJCACHE
 # +verilator+rand+reset+0 starts them at zero
 DV_RUN_ARGS ?= +verilator+rand+reset+2 +CSV_DIR=$(DV_LOG_DIR)
 
-.PHONY: dv-build test speed steady-full steady-full-2000 steady-2000
+.PHONY: dv-build suite test speed steady-full steady-full-2000 steady-2000
 
 dv-build: $(DV_BIN)
 
@@ -76,10 +81,13 @@ $(DV_BIN): $(DV_SRCS) $(DV_INCS) $(shell cat $(DV_RTL_F) 2>/dev/null) $(DV_RTL_F
 	verilator $(DV_VFLAGS) -Mdir $(DV_BIN_DIR) $(addprefix -f ,$(DV_RTL_F)) $(DV_SRCS) > $(DV_BIN_DIR)/build.log 2>&1 \
 	  || { tail -40 $(DV_BIN_DIR)/build.log; exit 1; }
 
+# The tests of TEST_LIST alone, without the unit benches
+suite: $(DV_BIN)
+	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) $(TEST_LIST) \
+	  $(DV_DIR)/known_issues.list $(DV_JOBS) "$(DV_RUN_ARGS)" $(DV_SELECT)
+
 ifeq ($(TEST),)
-test: $(DV_BIN)
-	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) $(DV_DIR)/tests.list \
-	  $(DV_DIR)/known_issues.list $(DV_JOBS) "$(DV_RUN_ARGS)"
+test: suite
 else
 test: $(DV_BIN)
 	@bash $(DV_DIR)/scripts/run_suite.sh $(DV_BIN) $(DV_LOG_DIR) "$(TEST) $(SEED) $(TEST_ARGS)" \

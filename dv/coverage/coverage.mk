@@ -23,8 +23,8 @@ COV_RUN_ARGS     = $(subst $(DV_LOG_DIR),$(COV_RUN_DIR),$(DV_RUN_ARGS))
 COV_UNIT_CMD = $(MAKE) --no-print-directory -k unit-arith unit-ddmtd unit-servo unit-loop \
   BUILD=$(COV_UNIT_BUILD) UNIT_VFLAGS="$(COV_UNIT_VFLAGS)" \
   UNIT_RUN="$(COV_SCRIPT) unit $(abspath $(COV_RUN_DIR))"
-COV_SUITE_CMD = $(COV_SCRIPT) suite $(abspath $(COV_BIN)) $(COV_RUN_DIR) $(DV_DIR)/tests.list \
-  $(DV_DIR)/known_issues.list $(DV_JOBS) "$(COV_RUN_ARGS)"
+COV_SUITE_CMD = $(COV_SCRIPT) suite $(abspath $(COV_BIN)) $(COV_RUN_DIR) $(TEST_LIST) \
+  $(DV_DIR)/known_issues.list $(DV_JOBS) "$(COV_RUN_ARGS)" $(LOG2N)
 COV_REPORT_CMD = $(COV_SCRIPT) report $(COV_RUN_DIR) $(COV_OUT_DIR) $(COV_DIR)/exclusions.txt \
   $(COV_TARGET) $(DV_DIR)/known_issues.list
 

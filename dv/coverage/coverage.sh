@@ -2,7 +2,7 @@
 # =============================================================================
 # coverage.sh : coverage runs, merge and RTL summary
 # =============================================================================
-# Usage: coverage.sh suite BIN RUNDIR LIST KNOWN JOBS "RUNARGS"
+# Usage: coverage.sh suite BIN RUNDIR LIST KNOWN JOBS "RUNARGS" [LOG2N]
 #        coverage.sh unit RUNDIR LOGDIR "NAME BINARY ARGS..." ...
 #        coverage.sh report RUNDIR OUTDIR EXCLUSIONS TARGET KNOWN
 set -u
@@ -38,13 +38,13 @@ fi
 # One pass of the suite with the verdicts of make test. Every entry of the
 # list gets a row in runs.txt, and a row without a verdict fails the report.
 if [ "$1" = suite ]; then
-  bin=$2 rundir=$3 list=$4 known=$5 jobs=$6 runargs=$7
+  bin=$2 rundir=$3 list=$4 known=$5 jobs=$6 runargs=$7 log2n=${8:-}
   export COV_BENCH=$bin COV_DAT_DIR=$rundir
   bash "$here/../scripts/run_suite.sh" "$here/coverage.sh" "$rundir" "$list" "$known" "$jobs" \
-    "$runargs" | tee "$rundir/suite.txt"
+    "$runargs" "$log2n" | tee "$rundir/suite.txt"
   status=${PIPESTATUS[0]}
 
-  grep -v '^\s*#' "$list" | awk 'NF >= 1 {if (NF < 2) $2 = 1; print $1, $2}' \
+  bash "$here/../scripts/run_suite.sh" --select "$list" "$log2n" | awk '{print $1, $2}' \
     | while read -r name seed; do
       verdict=$(awk -v n="$name" -v s="$seed" \
         '$1 ~ /^(PASS|KNOWN|FAIL)$/ && $2 == n && $3 == "seed" && $4 == s {print $1; exit}' \

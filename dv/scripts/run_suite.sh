@@ -2,20 +2,45 @@
 # =============================================================================
 # run_suite.sh : run top-level tests, print one summary line
 # =============================================================================
-# Usage: run_suite.sh BIN LOGDIR LIST|"NAME SEED" KNOWN JOBS "RUNARGS"
+# Usage: run_suite.sh BIN LOGDIR LIST|"NAME SEED" KNOWN JOBS "RUNARGS" [LOG2N]
+#        run_suite.sh --select LIST [LOG2N]
 set -u
 bin=$1
 logdir=$2
-list=$3
-known=$4
-jobs=$5
-runargs=$6
-mkdir -p "$logdir"
+list=${3:-}
+known=${4:-}
+jobs=${5:-1}
+runargs=${6:-}
+log2n=${7:-}
 
+# An entry tagged +LOG2N=14 belongs to the bench built at that ratio, and an
+# untagged one to the bench at 2^10. Given the bench's LOG2N, only its own
+# entries run. The tag also reaches the bench, which ignores it.
+select_entries() {
+  grep -v '^\s*#' "$1" | awk -v n="$2" '
+    NF >= 1 {
+      if (NF < 2) $2 = 1
+      entry = 10
+      for (i = 3; i <= NF; i++) if ($i ~ /^\+LOG2N=/) entry = substr($i, 8)
+      if (n == "" || entry == n) print
+    }'
+}
+
+# run_suite.sh --select LIST [LOG2N] prints the entries a run would take
+if [ "$bin" = --select ]; then
+  select_entries "$logdir" "${list:-}"
+  exit
+fi
+
+mkdir -p "$logdir"
 if [ -f "$list" ]; then
-  entries=$(grep -v '^\s*#' "$list" | awk 'NF >= 1 {if (NF < 2) $2 = 1; print}')
+  entries=$(select_entries "$list" "$log2n")
 else
   entries=$list
+fi
+if [ -z "$entries" ]; then
+  echo "0 passed, 0 failed"
+  exit 0
 fi
 
 # Wall time depends on the load of the machine, processor time much less
