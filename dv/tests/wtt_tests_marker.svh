@@ -675,6 +675,7 @@
   // can refuse it. Short user frames with single fill words between them
   // offer the framer slots whose next word is a frame.
   localparam int unsigned MkHeaderLast = 192;
+  localparam int unsigned MkWrapSyncs = 262;
 
   task automatic test_marker_header_as_sync();
     /*verilator no_inline_task*/
@@ -687,7 +688,10 @@
     longint      start;
     edit_log_t   e;
     mark_inst_t  m;
-    mk_setup(64'd1_000_000_000, 32'd40_000, longint'(MkHeaderLast + 30) * MkInterval);
+    int          wrap;
+    if (!$value$plusargs("MK_WRAP=%d", wrap)) wrap = 0;
+    mk_setup(64'd1_000_000_000, 32'd40_000,
+             longint'(((wrap != 0) ? MkWrapSyncs : MkHeaderLast) + 30) * MkInterval);
     g_link[0].u_tr_ms.frame_words_max = 6;
     tr_set(0, 500, 1'b0, 1);
     mk_read_counts(1'b1, cs0);
@@ -747,6 +751,10 @@
     if (tr_stat(0, 3) != 0) fail($sformatf("%0d user words changed", tr_stat(0, 3)));
     if (tr_stat(0, 1) < 100) fail($sformatf("only %0d user frames checked", tr_stat(0, 1)));
     mk_check_exchanges(from_fs, longint'($time) - 2 * MkInterval * PeriodFs, damaged);
+
+    // +MK_WRAP=1 goes on across the 8-bit wrap with the checks of
+    // marker_seq_wrap, so that one bring-up serves both
+    if (wrap != 0) mk_wrap_run();
   endtask
 
   // ===========================================================================
@@ -836,32 +844,32 @@
   // marker_seq_wrap: more than 256 SYNCs, every exchange exact
   // ===========================================================================
 
-  localparam int unsigned MkWrapSyncs = 262;
-
-  task automatic test_marker_seq_wrap();
+  // From the last SYNC sent on, up to SYNC MkWrapSyncs and the exchanges
+  // behind it: every exchange exact and published once, no counter moved.
+  // min_records below zero asks for all but eight of the SYNCs sent.
+  task automatic mk_wrap_run(int min_records = -1);
     /*verilator no_inline_task*/
     int unsigned cs0[MkCounts];
     int unsigned cs1[MkCounts];
     int unsigned cm0[MkCounts];
     int unsigned cm1[MkCounts];
     int          damaged[int];
+    int unsigned first;
     int unsigned recs0;
     int unsigned exact0;
     longint      from_fs;
     longint      start;
     msg_log_t    l;
-    mk_setup(64'd1_000_000_000, 32'd20_000, longint'(MkWrapSyncs + 24) * MkInterval);
-    tr_set(0, 30, 1'b0);
-    tr_set(1, 30, 1'b0);
     mk_read_counts(1'b1, cs0);
     mk_read_counts(1'b0, cm0);
+    first = int'(mk_last_sync16());
     recs0 = recs_seen;
     exact0 = recs_exact;
     from_fs = longint'($time);
     start = u_m.cycles;
     while (int'(mk_last_sync16()) < int'(MkWrapSyncs)) begin
       wait_cycles(MkInterval);
-      if (u_m.cycles - start > longint'(MkWrapSyncs + 4) * MkInterval) begin
+      if (u_m.cycles - start > longint'(MkWrapSyncs - first + 4) * MkInterval) begin
         fail("the master stopped sending SYNCs");
         return;
       end
@@ -886,9 +894,20 @@
     if (recs_exact - exact0 != recs_seen - recs0) begin
       fail($sformatf("%0d of %0d records exact", recs_exact - exact0, recs_seen - recs0));
     end
-    if (recs_seen - recs0 < MkWrapSyncs - 8) fail($sformatf("only %0d records", recs_seen - recs0));
+    if (min_records < 0) min_records = int'(MkWrapSyncs - first) - 8;
+    if (int'(recs_seen - recs0) < min_records) begin
+      fail($sformatf("only %0d records", recs_seen - recs0));
+    end
     $display("%0d records across the 8-bit wrap, %0d judged, last SYNC %0d", recs_seen - recs0,
              mk_judged, mk_last_sync16());
+  endtask
+
+  task automatic test_marker_seq_wrap();
+    /*verilator no_inline_task*/
+    mk_setup(64'd1_000_000_000, 32'd20_000, longint'(MkWrapSyncs + 24) * MkInterval);
+    tr_set(0, 30, 1'b0);
+    tr_set(1, 30, 1'b0);
+    mk_wrap_run(MkWrapSyncs - 8);
   endtask
 
   // ===========================================================================
