@@ -22,7 +22,7 @@ RTL_FILES := $(shell cat $(RTL_F))
 vparams = $(addprefix -G,$(PARAMS_$(1)))
 sparams = $(addprefix -G ,$(PARAMS_$(1)))
 
-.PHONY: all lint elab test unit formal coverage mutants model synth pnr pnr-signoff clean
+.PHONY: all lint elab test unit formal coverage mutants regress model synth pnr pnr-signoff clean
 
 all: lint elab test
 
@@ -74,6 +74,15 @@ endif
 # Waived rows are reported from dv/mutants/waivers.tsv; MUTANT_ARGS=--waived runs them
 mutants:
 	python3 dv/mutants/mutants.py run $(if $(MUTANTS),--only $(MUTANTS)) $(MUTANT_ARGS)
+
+# -----------------------------------------------------------------------------
+# Full regression, outside the per-landing CI
+# -----------------------------------------------------------------------------
+
+# make coverage (unit benches and the 2^10 entries of TEST_LIST), the 2^14
+# entries, lock_full_ratio, every mutant row and the loop check
+regress:
+	@bash dv/scripts/regress.sh $(BUILD) $(DV_JOBS)
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# =============================================================================
+# regress.sh : full regression outside the per-landing CI
+# =============================================================================
+# Usage: regress.sh BUILD JOBS
+set -uo pipefail
+build=$1
+jobs=$2
+mkdir -p "$build/regress"
+out=$build/regress
+commit=$(git rev-parse --short HEAD 2> /dev/null || echo unknown)
+git diff --quiet HEAD 2> /dev/null || commit="$commit with local changes"
+started=$(date +%s)
+echo "regression of commit $commit, $jobs jobs"
+
+# Runs a make step, logs it and keeps its verdict
+failed=""
+step() {
+  local name=$1 begin
+  shift
+  begin=$(date +%s)
+  echo "=== $name"
+  if make --no-print-directory BUILD="$build" "$@" > "$out/$name.out" 2>&1; then
+    echo "$name passed in $(($(date +%s) - begin)) s"
+  else
+    echo "$name FAILED in $(($(date +%s) - begin)) s, log $out/$name.out"
+    failed="$failed $name"
+  fi
+}
+
+# =============================================================================
+# Steps
+# =============================================================================
+
+# make coverage runs the unit benches and every entry of dv/tests.list at 2^10
+# once, on the coverage builds, with the verdicts of make test
+rm -rf "$build/dv_logs_n14"
+step coverage coverage DV_JOBS="$jobs" UNIT_JOBS="$jobs"
+step suite-n14 suite LOG2N=14 DV_JOBS="$jobs"
+step lock_full_ratio test LOG2N=14 TEST=lock_full_ratio SEED=45 DV_JOBS="$jobs"
+step mutants mutants MUTANT_JOBS="$jobs" DV_JOBS="$jobs" UNIT_JOBS="$jobs"
+
+# Every exchange log of the closed-loop tests
+logs=$(ls "$build"/cov_runs_n10/*.csv "$build"/dv_logs_n14/*.csv 2> /dev/null | tr '\n' ' ')
+if [ -n "$logs" ]; then
+  step loop-check loop-check LOOP_LOGS="$logs"
+else
+  echo "loop-check FAILED: no exchange log"
+  failed="$failed loop-check"
+fi
+
+# =============================================================================
+# Figures
+# =============================================================================
+
+echo "=== figures"
+grep -hE '^(PASS|FAIL|KNOWN) ' "$out/coverage.out" "$out/suite-n14.out" "$out/lock_full_ratio.out" \
+  2> /dev/null | grep -v '^PASS '
+grep -hE '^[0-9]+ passed, [0-9]+ failed' "$out/coverage.out" "$out/suite-n14.out" \
+  "$out/lock_full_ratio.out" 2> /dev/null | sed 's/^/tests: /'
+grep -hE '^  (lines|branches)\.*:|^test plan cover points|^COVERAGE' "$out/coverage.out" 2> /dev/null
+grep -h '^mutants:' "$out/mutants.out" 2> /dev/null
+grep -hE '^(PASS|FAIL) loop' "$out/loop-check.out" 2> /dev/null
+echo "commit $commit, $(($(date +%s) - started)) s"
+if [ -n "$failed" ]; then
+  echo "REGRESSION FAILED:$failed"
+  exit 1
+fi
+echo "REGRESSION PASSED"
