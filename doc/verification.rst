@@ -281,15 +281,61 @@ Test                      Use
 ``link_selftest``         The link and traffic models against their own contract
 ========================  ===============================================================
 
-In CI the unit benches and the suite run once, on the coverage builds of
-``make coverage``, with the verdicts of ``make test``. CI also runs
-``steady_state`` shortened to at least 200 exchanges, and
-``lock_full_ratio``. The 2,000-exchange runs (``make steady-2000`` and
-``make steady-full-2000``), ``make steady-full`` at the full ratio and
-S = 2^17, and ``make options``, which runs ``build_options`` on every
-shipped build, run outside CI.
+``make suite`` runs the tests of ``TEST_LIST`` (``dv/tests.list`` by
+default) without the unit benches. An entry that carries ``+LOG2N=14``
+belongs to the bench at the full ratio and runs only on it, and every other
+entry runs on the bench at N = 2^10. ``DV_SELECT=`` runs every entry of the
+list on the bench of ``LOG2N``.
 
-4.2 Contents
+The 2,000-exchange runs (``make steady-2000`` and ``make steady-full-2000``),
+``make steady-full`` at the full ratio and S = 2^17, and ``make options``,
+which runs ``build_options`` on every shipped build, run outside CI and
+outside ``make regress``.
+
+4.2 Per-Landing CI and Full Regression
+--------------------------------------
+
+Every landing runs ``.ci/run``, which must finish within 60 minutes on two
+cores. It runs ``make lint``, ``make elab``, ``make formal`` and the unit
+benches, builds the bench at N = 2^10 and at N = 2^14, and runs the entries
+of ``dv/landing.list`` on them. It then runs ``make loop-check`` on every
+exchange log that those tests wrote. It fails on a failing step and on a
+failing test that is not listed in ``dv/known_issues.list``, and its last
+line gives the pass and fail counts of the unit-bench runs and list
+entries. The number of parallel jobs follows the cores and memory found,
+and nothing else changes between machines.
+
+``dv/landing.list`` has the format of ``dv/tests.list``. It takes each test
+once, and where a test has a length plusarg, a shorter run than the full
+suite. Every feature of the README and every finding of the Design Review is
+exercised by at least one entry, and a comment line above each entry names
+the features and findings that it covers. The following table lists the
+plusargs that shorten a test for the list. Each shortened run keeps every
+check of the full run.
+
+==========================  ======================  ==============================================
+Test                        Plusarg                 Full run in ``dv/tests.list``
+==========================  ======================  ==============================================
+``marker_header_as_sync``   ``+MK_WRAP=1``          Stops before the 8-bit marker wrap. With the
+                                                    plusarg it goes on past the wrap with the
+                                                    checks of ``marker_seq_wrap``, so one run
+                                                    stands for both
+``latency_resets``          ``+RESETS=4``           10 resets
+``slave_step_merger``       ``+STEPS=6``            12 steps
+``steady_state``            ``+SS_EXCHANGES=50``    200 exchanges
+==========================  ======================  ==============================================
+
+``make regress`` is the full regression, run outside the per-landing CI. It
+runs ``make coverage``, which runs the unit benches and every entry of
+``dv/tests.list`` on the coverage builds with the verdicts of
+``make test``, then the entries of the list tagged for N = 2^14,
+``lock_full_ratio`` at N = 2^14, ``make mutants`` and ``make loop-check`` on
+the exchange logs of every closed-loop test. It fails on a failing step and
+on a failing test that is not a known issue, and it ends with its figures
+and the commit it ran on. ``TEST_LIST`` and ``MUTANTS`` narrow it to a
+subset.
+
+4.3 Contents
 ------------
 
 The following table lists the tests of the suite by area. The tests that

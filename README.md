@@ -120,11 +120,13 @@ flow for ASAP7. The following table lists the make targets.
 | `make elab`                                           | Yosys elaboration, checked for latches, loops and undriven or multiply driven nets                                          |
 | `make test`                                           | Unit benches, then the suite of `dv/tests.list`, with a pass and fail count                                                 |
 | `make test TEST=phase_sweep SEED=4`                   | One test with one seed (plusargs in `TEST_ARGS`)                                                                            |
-| `make test LOG2N=14`                                  | The suite at the full DDMTD ratio (CI uses 10)                                                                              |
+| `make test LOG2N=14`                                  | The entries of `dv/tests.list` tagged `+LOG2N=14`, at the full DDMTD ratio (`DV_SELECT=` runs every entry)                  |
+| `make suite TEST_LIST=dv/landing.list`                | The entries of a test list without the unit benches                                                                         |
 | `make unit`                                           | Unit benches of the arithmetic, the DDMTD with the merger, and the servo                                                    |
 | `make formal`                                         | SymbiYosys proofs of the crossing, event FIFO, exchange table, master queue, tx framer and time base                        |
 | `make coverage`                                       | `make test` once on coverage builds, then line and branch coverage from `verilator_coverage` and lcov, and the cover points |
 | `make mutants`                                        | The mutant table, or the rows named by `MUTANTS=M01,M02`                                                                    |
+| `make regress`                                        | Full regression: `make coverage`, the 2^14 entries, `lock_full_ratio`, `make mutants` and `make loop-check` (outside CI)     |
 | `make speed`                                          | Simulation speed of the two-node bench                                                                                      |
 | `make steady-2000`                                    | Steady state over 2,000 exchanges at N = 2^10 and S = 2^14 (outside CI)                                                     |
 | `make steady-full-2000`                               | Steady state over 2,000 exchanges at N = 2^14 and S = 2^14 (outside CI)                                                     |
@@ -139,13 +141,16 @@ flow for ASAP7. The following table lists the make targets.
 | `make gl-xcheck`                                      | Synthesized netlist in Icarus from unknown state, outputs checked after reset                                               |
 | `make gl-test`                                        | Synthesized netlist in both nodes of the two-node bench, one top-level test                                                 |
 
-CI (`.ci/run`) runs `make lint`, `make elab` and `make formal`, then
-`make coverage` (the unit benches and the suite once, with `steady_state`
-shortened to 200 exchanges), `lock_full_ratio` at the full ratio,
-`make mutants` and `make loop-check` on the logs of `lock_10km`,
-`steady_state` and `lock_full_ratio`. It sizes its jobs from the cores and
-memory it finds. The 2,000-exchange steady-state runs, the protocol models,
-synthesis, layout and the gate-level benches run outside CI.
+The per-landing CI (`.ci/run`) runs `make lint`, `make elab`, `make formal`
+and the unit benches, then the entries of `dv/landing.list` on the bench at
+N = 2^10 and, for the entries tagged `+LOG2N=14`, on the bench at N = 2^14,
+and `make loop-check` on the exchange logs of those tests. The list runs
+each test once, several of them shortened, and covers every feature above
+and every finding of the Design Review. It sizes its jobs from the cores and
+memory it finds. `make regress` runs the whole suite of `dv/tests.list`,
+coverage, `lock_full_ratio`, every mutant row and the loop check, outside
+the per-landing CI. The 2,000-exchange steady-state runs, the protocol
+models, synthesis, layout and the gate-level benches run outside both.
 
 ## Measured results
 
