@@ -80,9 +80,9 @@ mutants:
 # -----------------------------------------------------------------------------
 
 # make coverage (unit benches and the 2^10 entries of TEST_LIST), the 2^14
-# entries, lock_full_ratio, every mutant row and the loop check
+# entries, every mutant row and the loop check
 regress:
-	@bash dv/scripts/regress.sh $(BUILD) $(DV_JOBS)
+	@bash dv/scripts/regress.sh $(BUILD) $(DV_JOBS) $(TEST_LIST)
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -275,7 +275,6 @@ Test                      Use
 ``steady_state``          Offset against true time over ``+SS_EXCHANGES`` exchanges
                           (default 2,000) after phase lock, at ``+SS_SYNC_LOG2``
                           (default 14)
-``lock_full_ratio``       Short acquisitions from +20 and -20 ppm at N = 2^14
 ``speed``                 Simulation speed of the two nodes over 10 km with traffic
                           (``make speed``)
 ``link_selftest``         The link and traffic models against their own contract
@@ -326,11 +325,11 @@ Test                        Plusarg                 Full run in ``dv/tests.list`
 ==========================  ======================  ==============================================
 
 ``make regress`` is the full regression, run outside the per-landing CI. It
-runs ``make coverage``, which runs the unit benches and every entry of
-``dv/tests.list`` on the coverage builds with the verdicts of
-``make test``, then the entries of the list tagged for N = 2^14,
-``lock_full_ratio`` at N = 2^14, ``make mutants`` and ``make loop-check`` on
-the exchange logs of every closed-loop test. It fails on a failing step and
+runs ``make coverage``, which runs the unit benches and every untagged entry
+of ``dv/tests.list`` on the coverage builds with the verdicts of
+``make test``, then the entries tagged for N = 2^14 (``lock_full_ratio``
+among them), ``make mutants`` and ``make loop-check`` on the exchange logs
+of every closed-loop test. It fails on a failing step and
 on a failing test that is not a known issue, and it ends with its figures
 and the commit it ran on. ``TEST_LIST`` and ``MUTANTS`` narrow it to a
 subset.
@@ -351,7 +350,8 @@ Steps and resets         master_step_frame, slave_step_merger, master_reset_mide
 Link faults              link_drop_midexchange, bad_crc, code_errors, unknown_seq,
                          exchange_timeout, marker_bit_error, link_idle_roles
 Servo and lock           lock_10km, lock_long_interval, holdover_relink, master_step_relock,
-                         coarse_holdover, freq_lock_kept, dac_saturation, dac_saturation_high
+                         coarse_holdover, freq_lock_kept, dac_saturation, dac_saturation_high,
+                         lock_full_ratio (N = 2^14)
 Exchange engine          xchg_master_reset_sync_alias, xchg_master_reset_stale_dreq,
                          xchg_master_reset_old_followup, xchg_marker_seq_double_error,
                          xchg_marker_seq_double_error_s17, xchg_master_step_followup_late,

@@ -2,10 +2,11 @@
 # =============================================================================
 # regress.sh : full regression outside the per-landing CI
 # =============================================================================
-# Usage: regress.sh BUILD JOBS
+# Usage: regress.sh BUILD JOBS LIST
 set -uo pipefail
 build=$1
 jobs=$2
+list=$3
 mkdir -p "$build/regress"
 out=$build/regress
 commit=$(git rev-parse --short HEAD 2> /dev/null || echo unknown)
@@ -32,12 +33,16 @@ step() {
 # Steps
 # =============================================================================
 
-# make coverage runs the unit benches and every entry of dv/tests.list at 2^10
-# once, on the coverage builds, with the verdicts of make test
+# make coverage runs the unit benches and every entry of the list at 2^10
+# once, on the coverage builds, with the verdicts of make test. The entries
+# tagged +LOG2N=14, lock_full_ratio among them, follow on the full-ratio bench.
 rm -rf "$build/dv_logs_n14"
-step coverage coverage DV_JOBS="$jobs" UNIT_JOBS="$jobs"
-step suite-n14 suite LOG2N=14 DV_JOBS="$jobs"
-step lock_full_ratio test LOG2N=14 TEST=lock_full_ratio SEED=45 DV_JOBS="$jobs"
+step coverage coverage TEST_LIST="$list" DV_JOBS="$jobs" UNIT_JOBS="$jobs"
+if [ -n "$(bash dv/scripts/run_suite.sh --select "$list" 14)" ]; then
+  step suite-n14 suite LOG2N=14 TEST_LIST="$list" DV_JOBS="$jobs"
+else
+  echo "no entry of $list is tagged +LOG2N=14"
+fi
 step mutants mutants MUTANT_JOBS="$jobs" DV_JOBS="$jobs" UNIT_JOBS="$jobs"
 
 # Every exchange log of the closed-loop tests
@@ -54,10 +59,9 @@ fi
 # =============================================================================
 
 echo "=== figures"
-grep -hE '^(PASS|FAIL|KNOWN) ' "$out/coverage.out" "$out/suite-n14.out" "$out/lock_full_ratio.out" \
-  2> /dev/null | grep -v '^PASS '
-grep -hE '^[0-9]+ passed, [0-9]+ failed' "$out/coverage.out" "$out/suite-n14.out" \
-  "$out/lock_full_ratio.out" 2> /dev/null | sed 's/^/tests: /'
+grep -hE '^(FAIL|KNOWN) ' "$out/coverage.out" "$out/suite-n14.out" 2> /dev/null
+grep -hE '^[0-9]+ passed, [0-9]+ failed' "$out/coverage.out" "$out/suite-n14.out" 2> /dev/null \
+  | sed 's/^/tests: /'
 grep -hE '^  (lines|branches)\.*:|^test plan cover points|^COVERAGE' "$out/coverage.out" 2> /dev/null
 grep -h '^mutants:' "$out/mutants.out" 2> /dev/null
 grep -hE '^(PASS|FAIL) loop' "$out/loop-check.out" 2> /dev/null

@@ -126,7 +126,7 @@ flow for ASAP7. The following table lists the make targets.
 | `make formal`                                         | SymbiYosys proofs of the crossing, event FIFO, exchange table, master queue, tx framer and time base                        |
 | `make coverage`                                       | `make test` once on coverage builds, then line and branch coverage from `verilator_coverage` and lcov, and the cover points |
 | `make mutants`                                        | The mutant table, or the rows named by `MUTANTS=M01,M02`                                                                    |
-| `make regress`                                        | Full regression: `make coverage`, the 2^14 entries, `lock_full_ratio`, `make mutants` and `make loop-check` (outside CI)     |
+| `make regress`                                        | Full regression: `make coverage`, the 2^14 entries (`lock_full_ratio`), `make mutants` and `make loop-check` (outside CI)     |
 | `make speed`                                          | Simulation speed of the two-node bench                                                                                      |
 | `make steady-2000`                                    | Steady state over 2,000 exchanges at N = 2^10 and S = 2^14 (outside CI)                                                     |
 | `make steady-full-2000`                               | Steady state over 2,000 exchanges at N = 2^14 and S = 2^14 (outside CI)                                                     |
