@@ -14,19 +14,25 @@ git diff --quiet HEAD 2> /dev/null || commit="$commit with local changes"
 started=$(date +%s)
 echo "regression of commit $commit, $jobs jobs"
 
-# Runs a make step, logs it and keeps its verdict
+# Runs a command, logs it and keeps its verdict
 failed=""
-step() {
+run_step() {
   local name=$1 begin
   shift
   begin=$(date +%s)
   echo "=== $name"
-  if make --no-print-directory BUILD="$build" "$@" > "$out/$name.out" 2>&1; then
+  if "$@" > "$out/$name.out" 2>&1; then
     echo "$name passed in $(($(date +%s) - begin)) s"
   else
     echo "$name FAILED in $(($(date +%s) - begin)) s, log $out/$name.out"
     failed="$failed $name"
   fi
+}
+
+step() {
+  local name=$1
+  shift
+  run_step "$name" make --no-print-directory BUILD="$build" "$@"
 }
 
 # =============================================================================
@@ -43,7 +49,11 @@ if [ -n "$(bash dv/scripts/run_suite.sh --select "$list" 14)" ]; then
 else
   echo "no entry of $list is tagged +LOG2N=14"
 fi
-step mutants mutants MUTANT_JOBS="$jobs" DV_JOBS="$jobs" UNIT_JOBS="$jobs"
+# The mutant copies build in folders of their own, so neither BUILD nor the
+# other settings of this make may reach them through MAKEFLAGS
+run_step mutants env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u BUILD -u TEST_LIST -u DV_SELECT \
+  make --no-print-directory mutants \
+  MUTANTS="${MUTANTS:-}" MUTANT_JOBS="$jobs" DV_JOBS="$jobs" UNIT_JOBS="$jobs"
 
 # Every exchange log of the closed-loop tests
 logs=$(ls "$build"/cov_runs_n10/*.csv "$build"/dv_logs_n14/*.csv 2> /dev/null | tr '\n' ' ')
