@@ -238,16 +238,16 @@ the full ratio are in, but the release still lacks the following.
 
 ## Known issues
 
-- The per-landing CI does not finish within 90 minutes on two cores. The
-  timed run (`taskset -c 0,1 bash .ci/run` on a clean clone of commit
-  cb38d15) was stopped after 52 minutes with none of the 68 suite entries
-  finished. In the eight-core run the suite alone took 9,424 s of processor
-  time on the coverage bench, led by the three tests that cross the 8-bit
-  marker wrap (over 4 x 10^6 cycles each at S = 2^14, 636 to 893 s each),
-  the 200-exchange steady state (856 s) and the saturation and holdover
-  tests (591 to 656 s each), and the unit-bench mutant rows rebuild a unit
-  bench each. The cause is the work itself, so the two-core figure needs
-  fewer simulated cycles per test or a faster bench.
+- The per-landing CI (`.ci/run` with `dv/landing.list`) has not yet been
+  timed on two cores. From processor times measured one step at a time on
+  a machine loaded to about 30 runnable processes on 8 cores, it needs about
+  6,600 processor-seconds, about 55 minutes on two cores, above the 45
+  minutes aimed at and within the 60-minute limit. Two of the tests took
+  about 15 % less processor time on a less loaded machine. The largest
+  items are `marker_header_as_sync` with the wrap (about 670 s), the
+  closed-loop tests `lock_full_ratio` (506 s), `dac_saturation` (484 s) and
+  `holdover_relink` (455 s), and the bench and unit-bench builds (about
+  1,460 s together). The closed-loop tests have no length plusargs yet.
 - Three exchange tests that passed before markers carried 8-bit numbers now
   fail and are listed in `dv/known_issues.list`. `unknown_seq` damages a
   DELAY_RESP's number and expects it refused, while the slave matches a
