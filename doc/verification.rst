@@ -320,7 +320,6 @@ Test                        Plusarg                 Full run in ``dv/tests.list`
                                                     checks of ``marker_seq_wrap``, so one run
                                                     stands for both
 ``latency_resets``          ``+RESETS=4``           10 resets
-``slave_step_merger``       ``+STEPS=6``            12 steps
 ``steady_state``            ``+SS_EXCHANGES=50``    200 exchanges
 ==========================  ======================  ==============================================
 
@@ -329,10 +328,9 @@ runs ``make coverage``, which runs the unit benches and every untagged entry
 of ``dv/tests.list`` on the coverage builds with the verdicts of
 ``make test``, then the entries tagged for N = 2^14 (``lock_full_ratio``
 among them), ``make mutants`` and ``make loop-check`` on the exchange logs
-of every closed-loop test. It fails on a failing step and
-on a failing test that is not a known issue, and it ends with its figures
-and the commit it ran on. ``TEST_LIST`` and ``MUTANTS`` narrow it to a
-subset.
+of every closed-loop test. It fails on a failing step and on a failing
+test that is not a known issue, and it ends with its figures and the commit
+it ran on. ``TEST_LIST`` and ``MUTANTS`` narrow it to a subset.
 
 4.3 Contents
 ------------
