@@ -244,7 +244,7 @@ the full ratio are in, but the release still lacks the following.
   6,600 processor-seconds, about 55 minutes on two cores, above the 45
   minutes aimed at and within the 60-minute limit. Two of the tests took
   about 15 % less processor time on a less loaded machine. The largest
-  items are `marker_header_as_sync` with the wrap (about 670 s), the
+  items are `marker_header_as_sync` with the wrap (690 to 800 s), the
   closed-loop tests `lock_full_ratio` (506 s), `dac_saturation` (484 s) and
   `holdover_relink` (455 s), and the bench and unit-bench builds (about
   1,460 s together). The closed-loop tests have no length plusargs yet.
