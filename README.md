@@ -241,8 +241,8 @@ the full ratio are in, but the release still lacks the following.
 - The per-landing CI (`.ci/run` with `dv/landing.list`) has not yet been
   timed on two cores. From processor times measured one step at a time on
   a machine loaded to about 30 runnable processes on 8 cores, it needs about
-  6,600 processor-seconds, about 55 minutes on two cores, above the 45
-  minutes aimed at and within the 60-minute limit. Two of the tests took
+  6,800 processor-seconds, about 57 minutes on two cores, above the 45
+  minutes aimed at and just within the 60-minute limit. Two of the tests took
   about 15 % less processor time on a less loaded machine. The largest
   items are `marker_header_as_sync` with the wrap (690 to 800 s), the
   closed-loop tests `lock_full_ratio` (506 s), `dac_saturation` (484 s) and
