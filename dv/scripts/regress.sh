@@ -14,6 +14,12 @@ git diff --quiet HEAD 2> /dev/null || commit="$commit with local changes"
 started=$(date +%s)
 echo "regression of commit $commit, $jobs jobs"
 
+# lcov installs like rumur for make model; any other missing tool fails here
+command -v lcov > /dev/null || { apt-get update -qq && apt-get install -y -qq lcov > /dev/null; }
+for tool in verilator verilator_coverage lcov yosys sby python3; do
+  command -v "$tool" > /dev/null || { echo "missing tool: $tool"; exit 1; }
+done
+
 # Runs a command, logs it and keeps its verdict
 failed=""
 run_step() {
