@@ -62,7 +62,8 @@ listed in the Verification Environment, section 1.7. The following table lists t
 | Command                                               | What it does                                                                                                                |
 |-------------------------------------------------------|-----------------------------------------------------------------------------------------------------------------------------|
 | `make lint`, `make elab`                              | Verilator `-Wall` and slang on every shipped build, and Yosys elaboration checked for latches, loops and bad nets           |
-| `make test`                                           | Unit benches, then `dv/tests.list` with pass and fail counts, or one test by `TEST`, `SEED` and `TEST_ARGS`, at `LOG2N=10` (default) or `14` |
+| `make test`                                           | Unit benches, then `dv/tests.list` with pass and fail counts, or one test by `TEST`, `SEED` and `TEST_ARGS`; `LOG2N=14` runs the entries tagged `+LOG2N=14` |
+| `make suite TEST_LIST=dv/landing.list`                | The entries of a test list without the unit benches                                                                         |
 | `make unit`                                           | Unit benches of the arithmetic, the DDMTD with the merger, and the servo                                                    |
 | `make formal`                                         | SymbiYosys proofs of the crossing, event FIFO, exchange table, master queue, tx framer and time base                        |
 | `make coverage`                                       | `make test` once on coverage builds, then line and branch coverage from `verilator_coverage` and lcov, and the cover points |
