@@ -61,8 +61,9 @@ unit-ddmtd: $(call UNIT_DDMTD_BIN,10) $(call UNIT_DDMTD_BIN,14)
 	  "ddmtd_n14_m20 $(call UNIT_DDMTD_BIN,14) +SEED=5 +PPM=-20 +UPDATES=3" \
 	  "ddmtd_n14_phase $(call UNIT_DDMTD_BIN,14) +SEED=6 +PPM=0 +SWEEP=2 +UPDATES=1"
 
-# Acquisition at S = 24 from +20, -20 and +0.3 ppm. The bound on records from
-# FREQ_LOCK to PHASE_LOCK comes from the loop model's sweep at S = 24
+# Acquisition at S = 24 from +20, -20 and +0.3 ppm, with STEP_THRESH scaled
+# to the interval. The bound on records from FREQ_LOCK to PHASE_LOCK came from
+# the loop model's sweep at S = 24 before the phase-term bound
 # (python3 dv/loop/sweep_lock.py --bound --sync-log2 24).
 SERVO_S24_BOUND ?= 198
 unit-servo: $(UNIT_SERVO_BIN)

@@ -88,6 +88,7 @@ module wtt_unit_servo_tb
     COVB_ENTRY_REFUSED,   // valid record in STEP without an allowed entry
     COVB_ENTRY_STEP,      // large record at an allowed entry steps
     COVB_ENTRY_OUTSIDE,   // entry without a step on a record outside PHASE_THRESH
+    COVB_RECOVERY_STEP,   // recovery step after a coarse record in PHASE
     COVB_COUNT
   } covb_e;
 
@@ -102,12 +103,14 @@ module wtt_unit_servo_tb
   class wtt_unit_servo_model extends wtt_ref_servo;
     bit          bound_flag;
     bit          bound_neg;
+    bit          recover;
     int unsigned covb[COVB_COUNT];
 
     function new();
       super.new();
       bound_flag = 1'b0;
       bound_neg  = 1'b0;
+      recover    = 1'b0;
     endfunction
 
     // SERVO_STATE.at_bound: the flag, clear outside PHASE
@@ -145,7 +148,10 @@ module wtt_unit_servo_tb
       p0 = mul(cfg.phase_kp, e);
       b  = bound_term();
       if (magnitude(p0) <= b) begin
-        if (bound_flag) covb[COVB_BOUND_FREE]++;
+        if (bound_flag) begin
+          covb[COVB_BOUND_FREE]++;
+          cov[COV_BOUND_RELEASED]++;
+        end
         loop_step(mul(cfg.phase_ki, e), p0);
         bound_flag = 1'b0;
       end else begin
@@ -153,6 +159,7 @@ module wtt_unit_servo_tb
         bound_flag = 1'b1;
         bound_neg  = p0 < 0;
         covb[COVB_BOUND_HELD]++;
+        cov[COV_BOUND_HELD]++;
         if (p0 < 0) covb[COVB_BOUND_HELD_NEG]++;
       end
     endfunction
@@ -166,12 +173,20 @@ module wtt_unit_servo_tb
       e = clamp(e, -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
       loop_step(mul(cfg.freq_ki, e), h * bound_term());
       covb[COVB_AID_STEP]++;
+      cov[COV_AID_STEP]++;
     endfunction
 
     function void freq_update(logic signed [31:0] y);
+      if (state != SERVO_PHASE) recover = 1'b0;
       if (servo_en && state == SERVO_PHASE) begin
         freq_error = y;
-        if (bound_flag) begin
+        if (recover) begin
+          loop_step(mul(cfg.freq_ki, longint'(y)), 0);
+          bound_flag = 1'b0;
+          covb[COVB_RECOVERY_STEP]++;
+          cov[COV_RECOVERY_STEP]++;
+          unlock_count(y);
+        end else if (bound_flag) begin
           aid_step(longint'(y));
           unlock_count(y);
           if (state != SERVO_PHASE) covb[COVB_AID_UNLOCK]++;
@@ -267,11 +282,13 @@ module wtt_unit_servo_tb
           magnitude(longint'(xrec.offset)) < longint'(cfg.phase_thresh);
       if (valid && xrec.offset_wide) cov[COV_WIDE_OFFSET]++;
 
+      if (state != SERVO_PHASE) recover = 1'b0;
       case (state)
         SERVO_STEP: begin
           if (valid && !step_pending) begin
             if (!entry_allowed()) begin
               covb[COVB_ENTRY_REFUSED]++;
+              cov[COV_ENTRY_REFUSED]++;
             end else if (is_large) begin
               issue_step(xrec);
               covb[COVB_ENTRY_STEP]++;
@@ -286,9 +303,11 @@ module wtt_unit_servo_tb
         end
         SERVO_PHASE: begin
           if (valid) begin
+            recover = 1'b0;
             phase_record(xrec, is_large);
           end else begin
             cov[COV_COARSE_MISSED]++;
+            recover = 1'b1;
             missed_one();
           end
         end
@@ -305,6 +324,7 @@ module wtt_unit_servo_tb
     function void step_done(longint cycle);
       super.step_done(cycle);
       bound_flag = 1'b0;
+      recover    = 1'b0;
     endfunction
   endclass
   /* verilator lint_on DECLFILENAME */
