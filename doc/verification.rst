@@ -774,24 +774,27 @@ available, and only their partial figures are reported (section 10.1).
 11.3 Failing Tests
 ------------------
 
-Three exchange tests that passed before markers carried 8-bit numbers now
-fail and are listed in ``dv/known_issues.list``. ``unknown_seq`` damages a
-DELAY_RESP's number and expects it refused, while the slave matches a
-DELAY_RESP on its low eight bits only and never checks the upper byte
-against the FOLLOW_UP's number (section 11.7). ``xchg_late_delay_resp`` and
-``xchg_slave_step_during_arith``, which may meet the new STEP rule, have not
-been analysed, so a design fault behind them is not ruled out.
-
-Four more tests (``xchg_event_crossing_busy``, ``xchg_ready_slot_busy_arith``,
-``xchg_slot_claim_during_arith`` and ``xchg_timeout_while_ready``) failed
-because their stimuli injected numbers that differ from live ones only above
-bit 7. With numbers 64 to 126 ahead they pass alone (seeds 67, 64, 59 and 58),
-but they have not been through a CI run.
-
 ``xchg_same_cycle_stamp_followup`` fails and is listed in
 ``dv/known_issues.list``, because the ports cannot bring a SYNC's receive
 stamp and its FOLLOW_UP into one cycle. The exchange-table proof and the
 protocol models cover that case.
+
+The exchange tests that failed after markers came to carry 8-bit numbers
+were analysed, and each fault lay in the stimulus or in the servo, not in
+the exchange engine. ``unknown_seq`` passes since the slave pairs a
+DELAY_RESP with its FOLLOW_UP on all 16 bits. ``xchg_late_delay_resp`` sent
+its frames with single IDLE words between them, where a message header
+needs two (Interface Specification, section 8.1), so its DELAY_RESP never
+left. ``xchg_slave_step_during_arith`` failed on the servo before the
+phase-term bound, whose 2 ns step commanded about 9.7 ppm in PHASE and fell
+back to FREQ. ``xchg_ready_slot_busy_arith``, ``xchg_slot_claim_during_arith``
+and ``xchg_timeout_while_ready`` injected exchanges numbered ahead of the
+master's own SYNC count, which the master extends to the number 256 below
+and the slave then refuses. They now inject the numbers that the master
+extends to, with the same low byte. Each passed alone at its seed of
+``dv/tests.list``: ``unknown_seq``, ``xchg_late_delay_resp`` and
+``xchg_event_crossing_busy`` on the exchange RTL of this release before the
+servo was merged, and the other four on the merged RTL.
 
 11.4 Link and Protocol Limits
 -----------------------------
@@ -823,12 +826,10 @@ holds t2 is proved to count as that entry's own (``one_request`` and
 11.5 Phase Lock at the Longest Interval
 ---------------------------------------
 
-Phase lock within 300 exchanges is specified up to S = 2^23. At S = 2^24 the
-loop model found one start of 561 (+12.5 ppm) that stepped again and again
-without PHASE_LOCK within 330 records, and about half of its runs take a
-second step in PHASE. The servo unit bench at the spacing of S = 2^24 locked
-from +20, -20 and +0.3 ppm within the loop-model bound. Phase lock at
-S = 2^24 has not run on the two-node bench.
+Phase lock within 300 exchanges is specified up to S = 2^23. The servo unit
+bench at the spacing of S = 2^24, with STEP_THRESH scaled to the interval,
+locked from +20, -20 and +0.3 ppm after 101, 100 and 44 records. Phase lock
+at S = 2^24 has not run on the two-node bench.
 
 11.6 Verification Method
 ------------------------
@@ -865,25 +866,28 @@ The message model ran past its five-minute limit on a loaded machine
 (section 10.6) and has not been timed on an unloaded machine since its
 extension check was added.
 
-11.7 Phase-Loop Range and DELAY_RESP Matching
----------------------------------------------
+11.7 Phase Loop
+---------------
 
-A DELAY_RESP is matched on the low eight bits of its number only. Nothing in
-hardware enforces the operating condition that XCHG_TIMEOUT stays below
-2^(S+6) cycles (Interface Specification, section 11.2).
+An entry into PHASE with an offset just below STEP_THRESH takes 319 to 380
+records to PHASE_LOCK in the loop model (``make loop-sweep``, S = 2^14 to
+2^23), above the 300 exchanges of the lock target, which the natural entries
+after lock from +20 and -20 ppm meet (45 to 128 records in the model). Such
+an entry follows a relock after HOLDOVER with an offset of a few
+nanoseconds at S = 2^14 (Interface Specification, section 13.10).
 
-A disturbance below STEP_THRESH in PHASE (a master step of a few hundred ps
-to 16 ns at S = 2^14 and N = 2^14) asks the oscillator for more than the
-fine-phase range of the DDMTD. The records then turn coarse, the word stops
-moving and the servo recovers only through HOLDOVER or FREQ. No test covers
-this case.
+A frequency error left at entry that moves the offset outward can carry an
+entry just below STEP_THRESH past it, so the servo steps once in PHASE (40
+of 960 runs of the loop model at S = 2^14).
 
-At S = 2^14 and N = 2^14 the margin at the first PHASE entry is small. The
-natural entries of the loop model reach 99 ps, while a forced entry of
-62.5 ps already fails in some runs, and at S = 2^20 the limit is about
-4 ns. A forced entry above the limit ends in HOLDOVER or FREQ in the loop
-model, so ``make loop-sweep`` fails and is listed in
-``dv/known_issues.list``.
+The servo unit bench extends the reference model with its own copy of the
+rules for the bound, the aid, the entry and the recovery step, which the
+reference model now holds as well, so the two copies must be kept equal
+until the bench uses the reference model's rules.
 
-STEP steps the time base on every valid record outside PHASE_THRESH
-(31.25 ps), so software sees a small step at every relock after HOLDOVER.
+``rtl/wtt_servo.sv`` holds about 700 lines of logic with its declarations,
+above the split guide of about 600 lines.
+
+The slave-port rules of the Interface Specification, section 11.3, give no
+outcome for an arrival exactly 128 numbers away from an entry's number,
+which only a damaged marker that passes the check can bring.
