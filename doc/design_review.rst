@@ -302,8 +302,8 @@ draft of the bound, and the check, in which no fault was found.
 | DELAY_RESP   | extended by the master to the wrong        |          | the 16-bit number of the DELAY_RESP    | marker_resp_extension and        |
 | check        | number, or an XCHG_TIMEOUT above 2^6 sync  |          | equals that of the FOLLOW_UP, and the  | xchg_timeout_limit.              |
 |              | intervals that lets 8-bit numbers repeat   |          | hardware enforces the timeout limit    |                                  |
-|              | within the life of one entry. The review   |          | (Interface Specification, section      |                                  |
-|              | worked through a DELAY_REQ taken from a    |          | 11.3).                                 |                                  |
+|              | within the life of one entry. The review   |          | (Interface Specification, sections     |                                  |
+|              | worked through a DELAY_REQ taken from a    |          | 11.3 and 11.4).                        |                                  |
 |              | SYNC with the same low byte, which the     |          |                                        |                                  |
 |              | master extends to the number of that SYNC, |          |                                        |                                  |
 |              | also with a lost FOLLOW_UP, with the       |          |                                        |                                  |
