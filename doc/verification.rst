@@ -621,14 +621,23 @@ unit bench the records reach the servo at the spacing of S = 2^24. That run
 used commit c760692, whose servo RTL is the same as that of commit 05b35a8.
 
 Steady-state figures are the mean, the RMS about the mean and the worst
-offset against true time (section 2.2). The 200-exchange figure is the
-``steady_state`` run of the suite. Both 2,000-exchange runs were stopped
-before their 2,000th exchange, so their figures are taken from their
-exchange logs. The run of ``make steady-2000`` on commit cb38d15 reached 603
-exchanges. At the full ratio, one run of ``make steady-full-2000`` on commit
-cb38d15 reached 509 exchanges and one on commit c760692 reached 967. Commit
-c760692 has the same servo RTL and an earlier link RTL, and the ranges in the
-row span the two runs.
+offset against true time (section 2.2). The 2,000-exchange runs of
+``make steady-2000`` and ``make steady-full-2000`` ran on the release RTL
+(commit d2a6402) side by side, beside layout runs and other simulations at a
+load average of 15 to 30 on eight cores.Each measured 2,000 exchanges after
+PHASE_LOCK, and took about 6,600 s of wall time (5,800 s of processor
+time) at about 10 us of simulated time per second.
+
+The figures at the full ratio for the master step, the master oscillator
+change and ``lock_full_ratio`` come from one run of the eleven entries
+tagged ``+LOG2N=14`` in ``dv/tests.list`` on a bench built from commit
+f417444, whose RTL is the release RTL. A master step of 2 ns lets
+PHASE_LOCK fall after five records, because the offset passes
+PHASE_UNLOCK, and the tests require that every record after the step is
+fine and that the slave stays in PHASE until PHASE_LOCK returns. The
+loop-model sweep runs 960 starts per S, from five start errors, fifteen
+forced entry offsets from -STEP_THRESH to +STEP_THRESH and natural entries,
+with twelve noise draws each.
 
 The latency figure is the marker arrival less the true arrival over ten
 receive resets, five per direction, which covered 4 and 5 different
@@ -662,56 +671,68 @@ crossing's bounds took 1,554 s of wall time at the same load.
 10.4 CI Run Time
 ----------------
 
-At the commits measured, CI ran lint, elaboration and the proofs, then the
-suite once on the coverage build, ``lock_full_ratio`` on its own bench, every
-mutant row and the loop check. The two-core run (``taskset -c 0,1 bash
-.ci/run`` on a clean clone of commit cb38d15) was stopped after 52 min. The
-eight-core run of commit 05b35a8 took 59.8 min beside a layout and two
-steady-state runs. It failed on the seven exchange tests of section 11.3 and
-on the wall-clock limit of the crossing's cover proof (section 10.3). The
-following table lists the steps.
+The two-core figure comes from ``taskset -c 0,1 bash .ci/run`` on a clean
+clone of commit 9cbf066 with ../shared beside it and an empty HOME, with
+every other process of the machine moved to its other six cores, where two
+layout runs and up to fifteen simulations ran at the same time. The run
+therefore shared the memory system with a loaded machine, and it is not an
+idle two-core figure. ``unknown_seq`` joined ``dv/landing.list`` after that
+commit, which adds about 30 s of processor time. The following table lists
+the steps of the run, with their start and length in seconds.
 
-===========================  =====================  =====================
-Step                         Two cores, cb38d15     Eight cores, 05b35a8
-===========================  =====================  =====================
-Lint                         done                   10 s
-Elaboration                  done                   12 s
-Formal proofs                287 s, pass            see section 10.3
-Coverage bench build         517 s                  173 s
-Mutants                      26 of 32 rows done     925 s
-Full-ratio bench build       not reported           1,444 s
-Full-ratio lock test         not reported           1,919 s
-Unit benches and suite       none of the 68 suite   3,372 s
-                             entries finished
-===========================  =====================  =====================
+==============================  ==========  ==========  =======
+Step                            Start (s)   Length (s)  Result
+==============================  ==========  ==========  =======
+Packages and tool checks        0           16          pass
+Lint                            16          15          pass
+Elaboration                     31          25          pass
+Formal proofs, in background    16          429         pass
+Bench build, N = 2^14           56          400         pass
+Bench build, N = 2^10           456         273         pass
+Tests at N = 2^14 (2 entries)   729         682         pass
+Unit benches (14 runs)          729         2,022       pass
+Tests at N = 2^10 (30 entries)  729         3,793       pass
+Loop check                      4,522       4           pass
+Whole run                       0           4,526       pass
+==============================  ==========  ==========  =======
 
 10.5 Synthesis, Layout and Gate Level
 -------------------------------------
 
-``make synth`` ran on the RTL of commit cb38d15, and the worst clk path lies
-in the serial multiplier of the exchange arithmetic. The RTL has since
-changed only in the package and the register file. Commit 2e5feb9 adds the
-PHASE_BOUND, BOUND_FREQ and ENTRY_THRESH registers and a status bit, which
-the netlist does not contain, and lowers the reset value of STEP_THRESH.
+``make synth`` ran on commit 9cbf066, whose RTL is the release RTL. The worst clk path lies in the serial multiplier of the
+exchange arithmetic.
 
-The default build synthesizes to about 141,000 cells, above the 40,000 cells
-up to which the flow is run on a whole block. ``make pnr`` therefore lays
-out the units one at a time from one configuration and one SDC. The exchange
+The default build synthesizes to about 142,000 cells, above the 40,000 cells
+up to which the flow is run on a whole block. ``make pnr`` therefore lays out
+the units one at a time from one configuration and one SDC. The exchange
 engine (``wtt_exchange``) is laid out whole, with its master sequencers,
-slave table, arithmetic and counters in one run, in place of the separate
-master, table and arithmetic runs of earlier rounds. A unit's ports get
-separate minimum and maximum delays, taken from virtual clocks that carry a
-200 ps source latency for the clock tree of the neighbouring units.
+slave table, arithmetic and counters in one run. The register file is placed
+at 25 % utilization and 0.40 placement density, the other units at 40 % and
+0.55. A unit's ports get separate minimum and maximum delays, taken from
+virtual clocks that carry a 200 ps source latency for the clock tree of the
+neighbouring units.
 
 The source files of every routed unit are the same at its RTL commit as at
-the head of the repository, and none of these units uses the package fields
-added since. The time base and the PPS unit come from ``make pnr-signoff``
-on layouts of earlier rounds, and their RTL has not changed since.
+the release commit. The time base and the PPS unit come from
+``make pnr-signoff`` on layouts of earlier rounds, and the commit in their
+rows is the last change of their RTL. The servo was laid out on the release
+RTL with two cores, passed global routing, and ended its first
+detailed-routing pass with 3,926 violations. It was in its second pass when
+the figures were collected. The register file and the exchange engine ran on their release RTL
+beside each other and beside the simulations of the release. The register
+file passed global routing, and its first detailed-routing pass ended after
+1 h 44 min with 10,451 violations at a peak of 18.3 GB. It was stopped in
+its second pass to free the machine for the release runs. The exchange
+engine passed clock-tree synthesis and was stopped in global routing,
+because its detailed routing would not fit in memory beside that of the
+register file.
 
-Both gate-level benches ran on the netlist of commit cb38d15 at N = 2^14.
-``make gl-xcheck`` took 1,544 s of Icarus. ``make gl-test`` simulated 380,929
-cycles per node, and its bench build took 1,243 s at a peak of 4.7 GB and its
-run 2,542 s.
+``make gl-test`` has not run on the release RTL, because its bench build
+takes about 4.7 GB and an hour together with its run, which did not fit
+beside the layout runs. ``make gl-xcheck`` was running on the netlist of
+commit 9cbf066 when the figures were collected, so it has no result on the
+release RTL. Both passed on the netlist of commit cb38d15, ``make gl-xcheck``
+with 43 of 43 outputs known after reset.
 
 10.6 Protocol Models
 --------------------
@@ -727,49 +748,36 @@ check was added.
 11.1 Release Status
 -------------------
 
-This is not yet release 1.0. The marker protection and the servo fix for the
-full ratio are in, but the release still lacks the following:
+This is not release 1.0. The bounded, frequency-aided phase loop and the
+16-bit DELAY_RESP check with the hardware timeout limit are in, but the
+release still lacks the following:
 
-* an analysis of the three exchange tests that fail since markers carry
-  8-bit numbers (section 11.3), because until then a data corruption case
-  behind them is not ruled out,
-* ``make pnr`` on every unit of the release RTL (section 11.2),
-* the two-core run of the per-landing CI within 90 minutes, and a timed
-  eight-core run on an otherwise idle machine,
-* the 2,000-exchange steady-state figures on the release RTL, at both
-  ratios.
+* the finished layout of the servo, the register file and the whole
+  exchange engine, and ``make gl-xcheck`` and ``make gl-test`` on the
+  release RTL (section 11.2),
+* ``make regress`` on the release commit (section 11.2),
+* the per-landing CI within 60 minutes on two cores (section 11.2),
 
-11.2 Run Time and Layout
-------------------------
+11.2 Run Time, Layout and Regression
+------------------------------------
 
-The per-landing CI does not finish within 90 minutes on two cores or within
-30 minutes on eight (section 10.4). In the eight-core run the suite alone
-took 9,424 s of processor time on the coverage bench. It was led by the three
-tests that cross the 8-bit marker wrap (over 4 x 10^6 cycles each at
-S = 2^14, 636 to 893 s each), the 200-exchange steady state (856 s) and the
-saturation and holdover tests (591 to 656 s each), and each unit-bench
-mutant row rebuilds a unit bench. The cause is the work itself, so the
-two-core figure needs fewer simulated cycles per test or a faster bench.
+The per-landing CI took 75.4 minutes on two cores of a loaded machine (section
+10.4), above its 60 minutes. The entries of ``dv/landing.list`` at N = 2^10
+took most of it. The closed-loop tests in that list have no length
+plusargs yet, and a shorter run of each, or an idle machine, is needed to
+bring the list inside the limit without dropping a feature or a finding.
 
-``make pnr`` has not passed the register file (``wtt_regs``). Its fourth
-attempt passed clock-tree synthesis and global routing and was stopped 80 %
-through its first detailed-routing pass, with 5,773 violations after
-2 h 11 min at 14.1 GB, to free memory for the CI check run. Its third
-attempt was stopped in the same pass at 13.4 GB with 11,203 violations.
+``make pnr`` has not finished the servo, the register file or the whole
+exchange engine (section 10.5). The servo's layout was started on the
+release RTL late and was still routing. The register file has now run five times, the last
+at a lower density, and its detailed routing has never finished. The
+exchange engine has run twice and has not reached the end of detailed
+routing. Both misses are listed with their best figures in the README.
 
-The exchange engine was laid out whole for the first time on commit 55578c3,
-which has the same engine RTL. It passed clock-tree synthesis and global
-routing with +3.0 ps of setup and +29.7 ps of hold slack at WC and 45,087
-instances, above the 40,000 cells named in section 10.5, and its worst path
-runs through the serial multiplier (``wtt_mul_serial``). It was 80 % through
-its first detailed-routing pass with 7,240 violations when the figures were
-collected. The servo was queued behind it and has not been laid out since
-the STEP change. Its layout on the earlier RTL met every check (+156.4 ps of
-setup slack at WC).
-
-The 2,000-exchange steady-state runs (``make steady-2000`` and
-``make steady-full-2000``) did not finish on the release RTL in the time
-available, and only their partial figures are reported (section 10.1).
+``make regress`` has not run on the release commit. Its coverage build, the
+whole suite of ``dv/tests.list`` and every mutant row therefore have no
+figures on the release RTL. The mutant rows on lines of the servo and the
+exchange table that changed have not been checked against their lines.
 
 11.3 Failing Tests
 ------------------

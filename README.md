@@ -78,73 +78,73 @@ listed in the Verification Environment, section 1.7. The following table lists t
 | `make pnr`, `make pnr-signoff`                        | Layout of each unit alone on ASAP7 (or of `UNITS="wtt_merger"`), and the routed units timed again against the current SDC   |
 | `make gl-xcheck`, `make gl-test`                      | Synthesized netlist in Icarus from unknown state, checked after reset, and in both nodes for one top-level test            |
 
-`.ci/run` runs `make lint`, `make elab`, `make formal`, the unit benches and the per-landing
-list `dv/landing.list` (at N = 2^10 and its N = 2^14 entries), then `make loop-check`.
-`make regress` holds the rest. Layout, the gate-level checks and the 2,000-exchange runs
-stay outside CI as make targets.
+`.ci/run` runs `make lint`, `make elab`, `make formal`, the unit benches and `dv/landing.list`
+(at N = 2^10 and its N = 2^14 entries), then `make loop-check`. `make regress` holds the rest,
+and layout, the gate-level checks and the 2,000-exchange runs stay outside CI.
 
 ## Measured results
 
-The following table lists the measured figures with the make target and commit
-of each run. Their conditions are given in the Verification Environment, section 10.
+The following table lists the measured figures with the make target and commit of each
+run, under the conditions of the Verification Environment, section 10. Commits after
+d2a6402 change no RTL.
 
 | Quantity | Target | Measured | N | S | make target | Commit |
 |----------|--------|----------|---|---|-------------|--------|
-| Frequency lock from link-up, then phase lock, +20 / -20 ppm | 2 ms, 300 exchanges | 0.171 / 0.184 ms, then 25.3 / 21.0 sync intervals (17 / 18 records), no return to FREQ | 2^10 | 2^14 | `make test TEST=lock_10km SEED=43` | 05b35a8 |
-| Frequency and phase lock at the full ratio, +20 / -20 / -0.1 ppm | 2 ms, 300 exchanges | 0.692 / 0.501 / 0.579 ms, then 32 / 45 / 47 records (34.3 / 47.6 / 49.1 sync intervals), one step each, no return to FREQ | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=45` | 05b35a8 |
-| Frequency lock at S = 2^24 from +20 ppm, then phase lock at S = 2^15 | 2 ms, 300 exchanges | 0.186 ms with no SYNC sent, then 22.3 sync intervals (19 records, one step), held over 8 more | 2^10 | 2^24, 2^15 | `make test TEST=lock_long_interval SEED=74` | 05b35a8 |
-| Phase lock at the spacing of S = 2^24 on the servo unit bench, +20 / -20 / +0.3 ppm | 300 exchanges | 105 / 100 / 44 records (2 / 1 / 1 steps), loop-model bound 198 | 2^14 | 2^24 | `make unit-servo` | c760692 |
-| Steady-state offset, 200 exchanges (mean, RMS about the mean, worst) | within 50 ps, at most 15 ps | -0.08 ps, 5.06 ps, 14.34 ps | 2^10 | 2^14 | `make test TEST=steady_state SEED=44 TEST_ARGS=+SS_EXCHANGES=200` | 05b35a8 |
-| Steady-state offset over 2,000 exchanges | within 50 ps, at most 15 ps | not reached: 0.22 ps, 5.75 ps, 17.60 ps over the first 603 exchanges | 2^10 | 2^14 | `make steady-2000` | cb38d15 |
-| Steady-state offset over 2,000 exchanges at the full ratio | within 50 ps, at most 15 ps | not reached: -0.39 ps, 5.98 to 6.10 ps, 17.01 to 20.05 ps over the first 509 and 967 exchanges | 2^14 | 2^14 | `make steady-full-2000` | cb38d15, c760692 |
+| Frequency lock from link-up, then phase lock, +20 / -20 / -0.1 ppm | 2 ms, 300 exchanges | 0.692 / 0.501 / 0.578 ms, then 30 / 30 / 31 records, one step each, no return to FREQ | 2^14 | 2^14 | `make test TEST=lock_full_ratio LOG2N=14 SEED=45` | f417444 |
+| The same at S = 2^17, +20 / -20 ppm | 2 ms, 300 exchanges | 0.704 / 0.513 ms, then 46 / 43 records, one step each, no return to FREQ | 2^14 | 2^17 | `lock_full_ratio` seeds 46 and 47 of `dv/tests.list` | f417444 |
+| Master time step under a locked slave, +100 / -100 ps | stays in PHASE, records fine | PHASE_LOCK held, back inside PHASE_THRESH after 43 / 42 exchanges, peak 106.0 / 99.7 ps, no coarse record | 2^14 | 2^14 | `master_step_bound` seeds 91, 92 | f417444 |
+| Master time step, +2 / -2 / +2.9 ns (STEP_THRESH 3 ns), and +3.2 ns | stays in PHASE and relocks, or one step | PHASE_LOCK falls after 5 records, locked again after 199 / 196 / 275 exchanges, 163 / 163 / 238 records at the bound, every record fine, no slave step; at 3.2 ns one step after 4 large records, relock 16 exchanges later | 2^14 | 2^14 | `master_step_bound` seeds 93 to 96 | f417444 |
+| Master oscillator change, +0.5 / -0.5 ppm | follows, records fine | PHASE_LOCK held, back inside PHASE_THRESH after 58 / 59 exchanges, peak 115.4 / 140.3 ps, no coarse record | 2^14 | 2^14 | `master_freq_change` seeds 97, 98 | f417444 |
+| Loop-model sweep, S = 2^14 to 2^23, residual error and entry offsets up to STEP_THRESH | PHASE_LOCK, no HOLDOVER or FREQ | passes, 960 runs per S: natural entries 51 to 123 records, forced entries 327 to 380 | 2^14 | 2^14 to 2^23 | `make loop-sweep` | 248f0bf |
+| Phase lock at the spacing of S = 2^24 on the servo unit bench, +20 / -20 / +0.3 ppm | 300 exchanges | 101 / 100 / 44 records, one step each | 2^14 | 2^24 | `make unit-servo` | 9cbf066 |
+| Steady-state offset over 2,000 exchanges (mean, RMS about the mean, worst) | within 50 ps, at most 15 ps | 0.04 ps, 5.15 ps, 19.60 ps, after PHASE_LOCK in 122 records with no step | 2^10 | 2^14 | `make steady-2000` | d2a6402 |
+| The same at the full ratio | within 50 ps, at most 15 ps | 0.12 ps, 5.32 ps, 21.18 ps, after PHASE_LOCK in 89 records with no step | 2^14 | 2^14 | `make steady-full-2000` | d2a6402 |
 | Delay and offset against the reference model | one LSB | within one LSB on every exchange of the unit bench, of `exchange_e2e` and of `marker_seq_wrap` | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e SEED=1` | 05b35a8 |
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.03 ps from true arrival over 10 resets | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3 TEST_ARGS=+RESETS=10` | 05b35a8 |
-| Marker protection: records over the 8-bit wrap / single-character damage of SYNC and DELAY_REQ / FOLLOW_UP header damaged into SYNC | every record exact / refused, no mixed record | 263 records, all exact, none lost / 48 cases refused / 48 headers changed, one with a valid check, refused by its info word | 2^10 | 2^14 | `make test TEST=marker_seq_wrap SEED=81`, `TEST=marker_single_char SEED=84`, `TEST=marker_header_as_sync SEED=83` | 0153b08 |
-| Suite of `dv/tests.list`, line / branch coverage of `rtl/` without `rtl/sva/` from lcov, cover points | every test passes, 90 % / 90 % | 59 passed, 8 failed, 98.0 % (3,171 of 3,237) / 97.6 % (5,187 of 5,317), 12 of 12 | 2^10 | 2^14 | `make coverage` | 05b35a8 |
-| Formal proofs | | 13 of 13 tasks pass (287 s), and again with the limit taken as processor time | | | `make formal` | cb38d15, 0a981c6 |
-| Mutants, 32 rows | each killed, proved equivalent or waived (two at most) | 25 killed, 3 proved equivalent (M05, M27, M29), 2 waived (M01, M02), 2 lines gone (M15, M22), in 923 s | 2^10 | 2^14 | `make mutants` | 05b35a8 |
-| Per-landing CI, two cores (`taskset -c 0,1`) / eight cores | 90 min / 30 min | not met: stopped after 52 min / 59.8 min | | | `bash .ci/run` | cb38d15 / 05b35a8 |
-| Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (rx_clk +1173.5, dmtd_clk +1098.7, pclk +3558.2 ps), 140,539 cells | | | `make synth` | cb38d15 |
-| Synthesized netlist from unknown state / in both nodes, `build_options` seed 36 | every output known after reset / passes | 43 passed, 0 failed / passes, 15 records, all exact, worst offset error 12.47 ps against true time | 2^14 | 2^14 | `make gl-xcheck` / `make gl-test` | cb38d15 |
+| Marker protection: records over the 8-bit wrap / single-character damage / header damaged into SYNC | every record exact / refused, no mixed record | 263 records, all exact / 48 cases refused / 48 headers changed, one with a valid check, refused | 2^10 | 2^14 | `marker_seq_wrap` 81, `marker_single_char` 84, `marker_header_as_sync` 83 | 0153b08 |
+| XCHG_TIMEOUT at 0xFFFFFFFF with DELAY_RESPs lost over 2^7 sync numbers | no mixed record | 165 records judged, none mixed, three entries timed out 983,686 to 983,759 cycles after their SYNC | 2^10 | 2^14 | `make test TEST=xchg_timeout_limit SEED=88` | 8d2f4eb |
+| Per-landing CI on two cores (`taskset -c 0,1`, clean clone, empty HOME) | 60 min | 75.4 min (4,526 s), every step and all 46 runs pass, on a loaded machine (section 10.4) | | | `bash .ci/run` | 9cbf066 |
+| Formal proofs | | 13 of 13 tasks pass, 429 s in the two-core CI run | | | `make formal` | 9cbf066 |
+| Two-node bench speed | | 7,436 local-clock cycles/s at a load of 22, about 20 % above the bench before | 2^10 | | `make speed` | 8df1bd9 |
+| Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (rx_clk +1175.9, dmtd_clk +1098.7, pclk +3558.2 ps), 141,907 cells | | | `make synth` | 9cbf066 |
 | Protocol models, message / table states and run time | five minutes each | 10,197,664 states in 799 s / 519,664 in 284 s | | | `make model` | ce05f0e |
 
 ## Layout
 
-The default build synthesizes to about 141,000 cells, so `make pnr` lays out
-the units one at a time from one configuration (`syn/config.mk`) and one SDC
-(`syn/constraints.sdc`). The following table lists the routed units and the
-commit of their RTL, with conditions in the Verification Environment, section 10.5.
+The default build synthesizes to about 142,000 cells, so `make pnr` lays out the units one at a
+time from one configuration and SDC (`syn/`). Each unit's RTL at its row's commit equals its
+release RTL (Verification Environment, section 10.5).
 
 | Unit | RTL commit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |------|------------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
-| `wtt_pps_event` | earlier round | 1,654 | 0 | 0 | +984.2 | +58.1 | +1161.2 | +10.1 |
-| `wtt_timebase` | earlier round | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
+| `wtt_pps_event` | f933538 | 1,654 | 0 | 0 | +984.2 | +58.1 | +1161.2 | +10.1 |
+| `wtt_timebase` | 5f1e889 | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
 | `wtt_ddmtd` | 47049b6 | 15,131 | 0 | 0 | +776.2 | +61.9 | +1143.4 | +27.1 |
 | `wtt_merger` | 47049b6 | 5,476 | 0 | 0 | +451.9 | +66.9 | +405.1 | +13.7 |
 | `wtt_framer` | cb38d15 | 6,922 | 0 | 0 | +886.3 | +60.2 | +1097.9 | +12.3 |
 
+The servo, the register file and the whole exchange engine have no finished
+layout (section 11.2). Their best figures on the release RTL are below, with
+slack from the last finished stage (global routing, or clock-tree synthesis).
+
+| Unit | Cells | Last stage reached | Setup WC (ps) | Hold WC (ps) | Router violations |
+|------|-------|--------------------|---------------|--------------|-------------------|
+| `wtt_servo` | 18,670 | second detailed-routing pass | +92.4 | +81.7 | 3,926 after the first pass |
+| `wtt_regs` | 49,705 | second detailed-routing pass (peak 18.3 GB) | +571.2 | +16.7 | 10,451 after the first pass |
+| `wtt_exchange` | 38,782 | clock-tree synthesis | +89.9 | +4.3 | not routed |
+
 ## Known issues
 
-This is not yet release 1.0 (section 11.1). Each line names the section of the
-Verification Environment document that explains it.
+This is not release 1.0 (section 11.1). Sections are those of the Verification Environment.
 
-- The per-landing CI does not finish within 90 minutes on two cores or 30 minutes on eight (section 11.2).
-- `make pnr` has not passed the register file, and the exchange engine and the servo have no finished layout (section 11.2).
-- The 2,000-exchange steady-state runs did not finish on the release RTL (section 11.2).
-- Three exchange tests fail since markers carry 8-bit numbers, and four with corrected stimuli await a CI run (section 11.3).
+- The per-landing CI took 75.4 minutes on two cores, above its 60 minutes (section 11.2).
+- `make pnr` has not finished the servo, the register file or the whole exchange engine, and `make gl-xcheck` and `make gl-test` have no result on the release RTL (section 11.2).
+- `make regress` has not run on the release RTL, so coverage and the mutant table are not measured on it (section 11.2).
 - `xchg_same_cycle_stamp_followup` fails, because the ports cannot bring a SYNC stamp and its FOLLOW_UP into one cycle (section 11.3).
-- A message header needs two consecutive fill words, so single IDLE gaps hold messages and SYNCs back (section 11.4).
-- A user word starting with K28.5 D21.4 right after a header's IDLE word is replaced by the info word (section 11.4).
+- A header needs two fill words in a row, and a user K28.5 D21.4 word right after its IDLE is replaced (section 11.4).
 - A damaged user ordered set, or errors in two or more characters, can pass the marker check (section 11.4).
 - Two cases of a held DELAY_REQ are reached by no two-node test, and one of them by no proof (section 11.4).
 - Phase lock within 300 exchanges is specified up to S = 2^23, and S = 2^24 has not run on the two-node bench (section 11.5).
-- M01 and M02 are waived, and the equivalence proofs use a Yosys miter, M27's on the master alone (section 11.6).
-- The schema bench with `+MUTANT=0` is checked only by its tests passing (section 11.6).
-- The handshake restart after a reset of one side is argued, not checked (section 11.6).
-- The rule that no link_down is counted before the first link-up is not checked in simulation (section 11.6).
-- Several tests read state inside the core besides the ports and registers (section 11.6).
-- The message model ran past its five-minute limit on a loaded machine (section 11.6).
-- A DELAY_RESP is matched on the low eight bits of its number, and no hardware enforces the XCHG_TIMEOUT limit (section 11.7).
-- A disturbance below STEP_THRESH in PHASE at N = 2^14 leaves the fine-phase range, and no test covers it (section 11.7).
-- The first PHASE entry at S = 2^14 and N = 2^14 has little margin, and `make loop-sweep` fails (section 11.7).
-- STEP steps the time base at every relock after HOLDOVER (section 11.7).
+- Waived mutants M01 and M02, proofs by a Yosys miter, and other method limits (section 11.6).
+- An entry into PHASE just below STEP_THRESH takes 319 to 380 records to PHASE_LOCK in the loop model (section 11.7).
+- The servo unit bench copies the reference model's new rules, and `rtl/wtt_servo.sv` is past the split guide (section 11.7).
