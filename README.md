@@ -38,7 +38,7 @@ review findings with their tests.
 - Coarse-fine merger that resolves the one-cycle ambiguity near the phase wrap from a table of phase ranges.
 - Exchange engine with four exchanges in flight, 8-bit epochs, and delay and offset exact in 64 bits from a 128-bit product.
 - Time base of 48-bit seconds, nanoseconds and 16-bit fraction, with rollover, slew and one-cycle steps at 533.33 MHz.
-- Servo with frequency and phase loops with anti-windup, a 20-bit DAC word, lock detection and holdover.
+- Servo with a frequency loop and a bounded, frequency-aided phase loop, a 20-bit DAC word, lock detection and holdover.
 - PPS with a 9-bit delay code, four event inputs with eight-deep FIFOs, and APB4 registers (`sw/wtt_regs.h`).
 
 ## Build options
@@ -123,9 +123,8 @@ release RTL (Verification Environment, section 10.5).
 | `wtt_merger` | 47049b6 | 5,476 | 0 | 0 | +451.9 | +66.9 | +405.1 | +13.7 |
 | `wtt_framer` | cb38d15 | 6,922 | 0 | 0 | +886.3 | +60.2 | +1097.9 | +12.3 |
 
-The servo, the register file and the whole exchange engine have no finished
-layout (section 11.2). Their best figures on the release RTL are below, with
-slack from the last finished stage (global routing, or clock-tree synthesis).
+The servo, register file and whole exchange engine have no finished layout (section 11.2). Their
+best figures on the release RTL, with slack from the last finished stage, are below.
 
 | Unit | Cells | Last stage reached | Setup WC (ps) | Hold WC (ps) | Router violations |
 |------|-------|--------------------|---------------|--------------|-------------------|
