@@ -252,11 +252,17 @@ The loop model in ``dv/loop`` is a NumPy and SciPy floating-point model of
 the servo on the VCXO. ``check_loop.py`` reads an exchange log and checks
 the DAC word's range, each update's word step against the PI law, the
 frequency loop's settling and the phase loop's step response envelope and
-steady state against the model. ``make unit`` runs its self-test, in which a
-generated good log must pass and three logs with a planted fault (a wrong
-frequency gain, a wrong phase gain, a loop that does not move) must fail.
-``make loop-check`` runs it on the logs named by ``LOOP_LOGS``, and CI runs it
-as its last step.
+steady state against the model, together with the phase-term bound, the aid
+and recovery steps and the PHASE entry rule. ``make unit`` runs its
+self-test, in which a generated good log must pass and eight logs with a
+planted fault must fail (a wrong frequency or phase gain, a loop that does
+not move, no bound, no aid, no recovery step, a coarse record used, and an
+entry at too large a frequency error). ``make loop-check`` runs it on the
+logs named by ``LOOP_LOGS``, and CI runs it as its last step.
+``make loop-sweep`` runs the model itself over S = 2^14 to 2^23 from five
+start errors with forced PHASE entries up to STEP_THRESH, and fails on a run
+that ends without PHASE_LOCK, reaches HOLDOVER or FREQ, steps more than once
+in PHASE, or is a natural entry that needs more than 300 records.
 
 3 Unit Benches
 ==============
