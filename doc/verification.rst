@@ -705,7 +705,8 @@ Whole run                       0           4,526       pass
 10.5 Synthesis, Layout and Gate Level
 -------------------------------------
 
-``make synth`` ran on commit 9cbf066, whose RTL is the release RTL. The worst clk path lies in the serial multiplier of the
+``make synth`` and ``make gl-xcheck`` ran on commit 9cbf066, whose RTL is
+the release RTL. The worst clk path lies in the serial multiplier of the
 exchange arithmetic.
 
 The default build synthesizes to about 142,000 cells, above the 40,000 cells
@@ -735,10 +736,9 @@ register file.
 
 ``make gl-test`` has not run on the release RTL, because its bench build
 takes about 4.7 GB and an hour together with its run, which did not fit
-beside the layout runs. ``make gl-xcheck`` was running on the netlist of
-commit 9cbf066 when the figures were collected, so it has no result on the
-release RTL. Both passed on the netlist of commit cb38d15, ``make gl-xcheck``
-with 43 of 43 outputs known after reset.
+beside the layout runs. It last passed on the netlist of commit cb38d15.
+``make gl-xcheck`` passed on the netlist of commit 9cbf066 with 43 of 43
+outputs known after reset.
 
 10.6 Protocol Models
 --------------------
@@ -759,8 +759,7 @@ This is not release 1.0. The bounded, frequency-aided phase loop and the
 release still lacks the following:
 
 * the finished layout of the servo, the register file and the whole
-  exchange engine, and ``make gl-xcheck`` and ``make gl-test`` on the
-  release RTL (section 11.2),
+  exchange engine, and ``make gl-test`` on the release RTL (section 11.2),
 * ``make regress`` on the release commit (section 11.2),
 * the per-landing CI within 60 minutes on two cores (section 11.2),
 

@@ -107,6 +107,7 @@ d2a6402 change no RTL.
 | Formal proofs | | 13 of 13 tasks pass, 429 s in the two-core CI run | | | `make formal` | 9cbf066 |
 | Two-node bench speed | | 7,436 local-clock cycles/s at a load of 22, about 20 % above the bench before | 2^10 | | `make speed` | 8df1bd9 |
 | Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (rx_clk +1175.9, dmtd_clk +1098.7, pclk +3558.2 ps), 141,907 cells | | | `make synth` | 9cbf066 |
+| Synthesized netlist from unknown state, Icarus | every output known after reset | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` | 9cbf066 |
 | Protocol models, message / table states and run time | five minutes each | 10,197,664 states in 799 s / 519,664 in 284 s | | | `make model` | ce05f0e |
 
 ## Layout
@@ -137,7 +138,7 @@ best figures on the release RTL, with slack from the last finished stage, are be
 This is not release 1.0 (section 11.1). Sections are those of the Verification Environment.
 
 - The per-landing CI took 75.4 minutes on two cores, above its 60 minutes (section 11.2).
-- `make pnr` has not finished the servo, the register file or the whole exchange engine, and `make gl-xcheck` and `make gl-test` have no result on the release RTL (section 11.2).
+- `make pnr` has not finished the servo, the register file or the whole exchange engine, and `make gl-test` has not run on the release RTL (section 11.2).
 - `make regress` has not run on the release RTL, so coverage and the mutant table are not measured on it (section 11.2).
 - `xchg_same_cycle_stamp_followup` fails, because the ports cannot bring a SYNC stamp and its FOLLOW_UP into one cycle (section 11.3).
 - A header needs two fill words in a row, and a user K28.5 D21.4 word right after its IDLE is replaced (section 11.4).
