@@ -142,9 +142,8 @@ This is not release 1.0 (section 11.1). Sections are those of the Verification E
 - `make regress` has not run on the release RTL, so coverage and the mutant table are not measured on it (section 11.2).
 - `xchg_same_cycle_stamp_followup` fails, because the ports cannot bring a SYNC stamp and its FOLLOW_UP into one cycle (section 11.3).
 - A header needs two fill words in a row, and a user K28.5 D21.4 word right after its IDLE is replaced (section 11.4).
-- A damaged user ordered set, or errors in two or more characters, can pass the marker check (section 11.4).
-- Two cases of a held DELAY_REQ are reached by no two-node test, and one of them by no proof (section 11.4).
-- Phase lock within 300 exchanges is specified up to S = 2^23, and S = 2^24 has not run on the two-node bench (section 11.5).
+- A damaged user ordered set can pass the marker check, and two held-DELAY_REQ cases lack a two-node test (section 11.4).
 - Waived mutants M01 and M02, proofs by a Yosys miter, and other method limits (section 11.6).
+- Phase lock within 300 exchanges is specified up to S = 2^23, and S = 2^24 has not run on the two-node bench (section 11.5).
 - An entry into PHASE just below STEP_THRESH takes 319 to 380 records to PHASE_LOCK in the loop model (section 11.7).
 - The servo unit bench copies the reference model's new rules, and `rtl/wtt_servo.sv` is past the split guide (section 11.7).
