@@ -30,10 +30,11 @@ export GDS_ALLOW_EMPTY    = fake.*
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.55
 
-# The register file is mostly flops behind wide read and write decode, and
-# at the shared density its first detailed-routing pass ran for hours at
-# about 14 GB. It is placed at a lower density to give the router room.
+# The register file is mostly flops with a tie cell each and routes without
+# congestion, but the detailed router holds a quarter of the die's tiles at
+# once, so its memory follows the die area. At 25 % utilization the first
+# pass peaked at 18 GB. It is placed dense to keep the die small.
 ifeq ($(UNIT),wtt_regs)
-export CORE_UTILIZATION   = 25
-export PLACE_DENSITY      = 0.40
+export CORE_UTILIZATION   = 60
+export PLACE_DENSITY      = 0.75
 endif
