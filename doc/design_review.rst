@@ -102,11 +102,14 @@ at N = 2^14 in make regress. A case marked "not covered" has no test yet.
 |              |                                            |          | reference model uses the same rule.    | reference model.                 |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-9         | At the 2^15 interval the 2,000-exchange    | Medium   | The interval range starts at 2^14,     | steady_state, which prints its   |
-|              | measurement and lock take about 143 ms of  |          | which four table entries allow on 10   | wall time.                       |
-|              | simulated time, 150 million cycles of two  |          | km. The measurement runs as its own    |                                  |
-|              | instances with at least four unrelated     |          | job on instances built without unused  |                                  |
-|              | clock edges per period each, which is tens |          | features, with an interval chosen from |                                  |
-|              | of minutes under Verilator with timing.    |          | the measured simulation speed.         |                                  |
+|              | measurement and lock take about 143 ms of  |          | which four table entries allow on 10   | wall time, at 50 exchanges in    |
+|              | simulated time, 150 million cycles of two  |          | km. The measurement runs as its own    | the per-landing run and 200 in   |
+|              | instances with at least four unrelated     |          | job on instances built without unused  | the suite. The 2,000-exchange    |
+|              | clock edges per period each, which is tens |          | features, with an interval chosen from | figures are taken by make        |
+|              | of minutes under Verilator with timing.    |          | the measured simulation speed.         | steady-2000 and make             |
+|              |                                            |          |                                        | steady-full-2000 outside CI,     |
+|              |                                            |          |                                        | because each takes about 6,600   |
+|              |                                            |          |                                        | s.                               |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | DR-10        | With the oscillator's pull range equal to  | Medium   | Lock is judged from the measured error | dac_saturation (lower rail),     |
 |              | the start error the DAC word sits on a     |          | alone, integration stops only against  | dac_saturation_high (upper       |
@@ -172,13 +175,14 @@ design or are accepted as they are.
 |              | epoch as a new one, and the slave          |          | 11.2).                                 |                                  |
 |              | publishes an exchange that mixes the two.  |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
-| MC-2 Double  | Model checking: two bit errors in one      | Low      | None. The round-trip check discards    | xchg_marker_seq_double_error and |
-| bit error in | character can change a SYNC's sequence     |          | the record when the sync interval      | xchg_marker_seq_double_error_s17 |
-| a marker     | number without a code or disparity error.  |          | exceeds the round trip, and otherwise  | in the suite. The model's        |
-|              | After a lost SYNC n, a corrupted SYNC n+1  |          | its offset of about half an interval   | corruption variant shows the     |
-|              | read as n gives a record whose t1 and t2   |          | only counts toward step_run in PHASE.  | case.                            |
-|              | come from different SYNCs.                 |          | The risk is stated in the Interface    |                                  |
-|              |                                            |          | Specification, section 11.5.           |                                  |
+| MC-2 Double  | Model checking: two bit errors in one      | Low      | None at first. The round-trip check    | xchg_marker_seq_double_error and |
+| bit error in | character can change a SYNC's sequence     |          | discards the record when the sync      | xchg_marker_seq_double_error_s17 |
+| a marker     | number without a code or disparity error.  |          | interval exceeds the round trip, and   | in the suite. The model's        |
+|              | After a lost SYNC n, a corrupted SYNC n+1  |          | otherwise its offset of about half an  | corruption variant shows the     |
+|              | read as n gives a record whose t1 and t2   |          | interval only counts toward step_run   | case.                            |
+|              | come from different SYNCs.                 |          | in PHASE. Superseded by MC-2 reopened  |                                  |
+|              |                                            |          | (section 4), whose fix is the check    |                                  |
+|              |                                            |          | character.                             |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 
 4 Marker Protection Review

@@ -302,14 +302,15 @@ does. The summary gives the pass and fail counts. ``make test TEST=<name>
 SEED=<seed>`` runs one test, with plusargs in ``TEST_ARGS``. Logs go to
 ``build/dv_logs_n<LOG2N>``.
 
-The following table lists the tests that run outside the suite.
+The following table lists the tests that run outside the suite or, in the
+suite, at a shorter length than their default.
 
 ========================  ===============================================================
 Test                      Use
 ========================  ===============================================================
 ``steady_state``          Offset against true time over ``+SS_EXCHANGES`` exchanges
                           (default 2,000) after phase lock, at ``+SS_SYNC_LOG2``
-                          (default 14)
+                          (default 14). The suite runs it at 200 exchanges.
 ``speed``                 Simulation speed of the two nodes over 10 km with traffic
                           (``make speed``)
 ``link_selftest``         The link and traffic models against their own contract
@@ -445,8 +446,9 @@ an exclusion matches no point.
 
 Cover points are reported with their hit counts from the coverage data,
 because ``get_coverage()`` returns 0 under Verilator. A cover point that is
-never hit is listed and does not fail the step. The following table lists
-the cover points.
+never hit fails the step unless the point is listed by name in
+``dv/known_issues.list``, where it is reported as KNOWN. The following table
+lists the cover points.
 
 ===============================  ===========================================================
 Cover point                      Reached when
@@ -630,7 +632,7 @@ Steady-state figures are the mean, the RMS about the mean and the worst
 offset against true time (section 2.2). The 2,000-exchange runs of
 ``make steady-2000`` and ``make steady-full-2000`` ran on the release RTL
 (commit d2a6402) side by side, beside layout runs and other simulations at a
-load average of 15 to 30 on eight cores.Each measured 2,000 exchanges after
+load average of 15 to 30 on eight cores. Each measured 2,000 exchanges after
 PHASE_LOCK, and took about 6,600 s of wall time (5,800 s of processor
 time) at about 10 us of simulated time per second.
 
@@ -678,7 +680,7 @@ crossing's bounds took 1,554 s of wall time at the same load.
 ----------------
 
 The two-core figure comes from ``taskset -c 0,1 bash .ci/run`` on a clean
-clone of commit 9cbf066 with ../shared beside it and an empty HOME, with
+clone of commit 9cbf066 with an empty HOME, with
 every other process of the machine moved to its other six cores, where two
 layout runs and up to fifteen simulations ran at the same time. The run
 therefore shared the memory system with a loaded machine, and it is not an
