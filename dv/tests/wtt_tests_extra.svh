@@ -19,6 +19,7 @@
       "dac_saturation_high": if (run) test_dac_saturation(1'b1);
       "coarse_holdover":    if (run) test_coarse_holdover();
       "freq_lock_kept":     if (run) test_freq_lock_kept();
+      "servo_one_lock":     if (run) test_servo_one_lock();
       "marker_bit_error":   if (run) test_marker_bit_error();
       "pps":                if (run) test_pps();
       "events":             if (run) test_events();

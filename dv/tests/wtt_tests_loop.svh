@@ -505,7 +505,8 @@
 
   // +FULL_SYNC_LOG2 sets the sync interval (default 14). A third start near
   // 0 ppm runs only at 14, because one start at 2^17 is over 4 M cycles.
-  // +FULL_PPM runs a single start from the given error.
+  // +FULL_PPM runs a single start from the given error, and +FULL_STARTS
+  // runs only the first starts of the list.
   task automatic test_lock_full_ratio();
     /*verilator no_inline_task*/
     localparam int unsigned MaxStarts = 3;
@@ -513,12 +514,17 @@
     real         ppm[MaxStarts];
     int unsigned s;
     int unsigned starts;
+    int unsigned first_starts;
     if (!$value$plusargs("FULL_SYNC_LOG2=%d", s)) s = 14;
     starts = (s == 14) ? MaxStarts : 2;
     ppm[0] = 20.0;
     ppm[1] = -20.0;
     ppm[2] = real'(rand_range(-500, 500)) / 1000.0;
     if ($value$plusargs("FULL_PPM=%f", ppm[0])) starts = 1;
+    if ($value$plusargs("FULL_STARTS=%d", first_starts) && first_starts >= 1 &&
+        first_starts < starts) begin
+      starts = first_starts;
+    end
     watchdog_cycles = longint'(starts) * (4 * SysCyclesPerMs + (340 + longint'(HeldRecords) + 2) *
                                           (longint'(1) << s));
     if (Log2N != 14) begin
@@ -709,11 +715,9 @@
   // steady_state: true offset over 2,000 exchanges after phase lock
   // ===========================================================================
 
-  task automatic test_steady_state();
+  // Settling, then the true offset of count records at interval 2^s
+  task automatic sys_steady_measure(int unsigned count, int unsigned s);
     /*verilator no_inline_task*/
-    int unsigned count;
-    int unsigned s;
-    bit          ok;
     real         sum;
     real         sum2;
     real         worst;
@@ -722,19 +726,6 @@
     real         rms;
     int unsigned falls;
     int unsigned steps;
-    if (!$value$plusargs("SS_EXCHANGES=%d", count)) count = 2000;
-    if (!$value$plusargs("SS_SYNC_LOG2=%d", s)) s = 14;
-    watchdog_cycles = 25 * SysCyclesPerMs + (longint'(count) + 350) * (longint'(1) << s) * 11 / 10;
-    sys_csv_open();
-    sys_loop_up(0, 3.0, 1'b1);
-    if (s != 14) begin
-      u_m.u_apb.wr(RegSyncCfg, s);
-      u_s.u_apb.wr(RegSyncCfg, s);
-      sys_servo_config(s);
-      sys_interval_cycles = longint'(1) << s;
-    end
-    sys_acquire("steady state", ok, 1'b1);
-    if (!ok) return;
 
     // Let the integrator settle before measuring
     wait_recs(32, 40 * (longint'(1) << s));
@@ -767,6 +758,27 @@
     if (sys_phase_lock_falls != falls) fail("PHASE_LOCK fell during the measurement");
     if (sys_slave_steps != steps) fail("the slave stepped during the measurement");
     sys_check_word_range("steady state");
+  endtask
+
+  task automatic test_steady_state();
+    /*verilator no_inline_task*/
+    int unsigned count;
+    int unsigned s;
+    bit          ok;
+    if (!$value$plusargs("SS_EXCHANGES=%d", count)) count = 2000;
+    if (!$value$plusargs("SS_SYNC_LOG2=%d", s)) s = 14;
+    watchdog_cycles = 25 * SysCyclesPerMs + (longint'(count) + 350) * (longint'(1) << s) * 11 / 10;
+    sys_csv_open();
+    sys_loop_up(0, 3.0, 1'b1);
+    if (s != 14) begin
+      u_m.u_apb.wr(RegSyncCfg, s);
+      u_s.u_apb.wr(RegSyncCfg, s);
+      sys_servo_config(s);
+      sys_interval_cycles = longint'(1) << s;
+    end
+    sys_acquire("steady state", ok, 1'b1);
+    if (!ok) return;
+    sys_steady_measure(count, s);
     sys_csv_close();
   endtask
 
@@ -774,20 +786,15 @@
   // holdover_relink: link drop, missed exchanges and role change (DR-5)
   // ===========================================================================
 
-  task automatic test_holdover_relink();
+  // HOLDOVER by link drop, missed exchanges and role change, each relocked
+  task automatic sys_holdover_disturbances();
     /*verilator no_inline_task*/
-    bit          ok;
     bit          got;
     logic [31:0] status;
     int unsigned c0[NumCounts];
     int unsigned c1[NumCounts];
     logic [15:0] cut_seq;
     int unsigned exits;
-    watchdog_cycles = 60 * SysCyclesPerMs;
-    sys_csv_open();
-    sys_loop_up(0, 4.0, 1'b1);
-    sys_acquire("initial lock", ok);
-    if (!ok) return;
     wait_recs(2, 4 * SysIntervalCycles);
 
     // Link dropped mid-exchange
@@ -880,6 +887,17 @@
       sys_relock("role restored", 1'b1);
     end
     sys_check_word_range("holdover");
+  endtask
+
+  task automatic test_holdover_relink();
+    /*verilator no_inline_task*/
+    bit ok;
+    watchdog_cycles = 60 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, 4.0, 1'b1);
+    sys_acquire("initial lock", ok);
+    if (!ok) return;
+    sys_holdover_disturbances();
     sys_csv_close();
   endtask
 
@@ -887,19 +905,13 @@
   // master_step_relock: the master steps 1 s under a locked slave (DR-6)
   // ===========================================================================
 
-  task automatic test_master_step_relock();
+  // Master one second ahead: step after step_run large records, then relock
+  task automatic sys_master_step_disturbance();
     /*verilator no_inline_task*/
-    bit          ok;
-    bit          got;
     int unsigned falls_f;
     int unsigned falls_p;
     int unsigned steps;
     logic [31:0] runs;
-    watchdog_cycles = 30 * SysCyclesPerMs;
-    sys_csv_open();
-    sys_loop_up(0, -6.0, 1'b1);
-    sys_acquire("initial lock", ok);
-    if (!ok) return;
     u_s.u_apb.rd(RegRuns, runs);
     falls_f = sys_freq_lock_falls;
     falls_p = sys_phase_lock_falls;
@@ -923,6 +935,17 @@
     $display("true offset after relock %.1f ps", sys_true_offset_ps());
     if (absr(sys_true_offset_ps()) > 1000.0) fail("slave time not within 1 ns after relock");
     sys_check_word_range("master step");
+  endtask
+
+  task automatic test_master_step_relock();
+    /*verilator no_inline_task*/
+    bit ok;
+    watchdog_cycles = 30 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, -6.0, 1'b1);
+    sys_acquire("initial lock", ok);
+    if (!ok) return;
+    sys_master_step_disturbance();
     sys_csv_close();
   endtask
 
@@ -948,6 +971,8 @@
     longint      left_fs;
     logic [19:0] left_word;
     real         left_offset_ps;
+    longint      rail_us;
+    if (!$value$plusargs("SAT_RAIL_US=%d", rail_us)) rail_us = 1000;
     sign = high ? -1.0 : 1.0;
     rail = high ? "upper" : "lower";
     rail_word = high ? 20'hFFFFF : 20'h0;
@@ -965,7 +990,7 @@
     end
     $display("%s rail reached %.3f ms after link-up", rail, sys_ms(longint'($time) -
                                                                   sys_link_fs[0]));
-    repeat (int'(SysCyclesPerMs)) @(posedge clk_s);
+    repeat (int'(SysCyclesPerMs * rail_us / 1000)) @(posedge clk_s);
     sys_status(status);
     u_s.u_apb.rd(RegIntegrator, integ);
     u_s.u_apb.rd(RegDacWord, word);
@@ -1045,17 +1070,12 @@
   // coarse_holdover: DDMTD reset alone on a locked slave
   // ===========================================================================
 
-  task automatic test_coarse_holdover();
+  // Coarse records from a DDMTD reset alone, HOLDOVER after MISSED_RUN of them
+  task automatic sys_coarse_disturbance();
     /*verilator no_inline_task*/
-    bit          ok;
     bit          got;
     logic [31:0] missed;
     real         worst;
-    watchdog_cycles = 30 * SysCyclesPerMs;
-    sys_csv_open();
-    sys_loop_up(0, 5.0, 1'b1);
-    sys_acquire("initial lock", ok);
-    if (!ok) return;
     u_s.u_apb.rd(RegMissedRun, missed);
     sys_coarse_recs = 0;
     sys_hold_moves = 0;
@@ -1085,6 +1105,17 @@
     if (!got) fail("DDMTD back: HOLDOVER not left");
     sys_relock("DDMTD back");
     sys_check_word_range("coarse");
+  endtask
+
+  task automatic test_coarse_holdover();
+    /*verilator no_inline_task*/
+    bit ok;
+    watchdog_cycles = 30 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, 5.0, 1'b1);
+    sys_acquire("initial lock", ok);
+    if (!ok) return;
+    sys_coarse_disturbance();
     sys_csv_close();
   endtask
 
@@ -1092,17 +1123,12 @@
   // freq_lock_kept: FREQ_LOCK across the first step and a brief link drop
   // ===========================================================================
 
-  task automatic test_freq_lock_kept();
+  // Master one second ahead, so the first valid record steps the slave
+  task automatic sys_first_lock_stepped(output bit ok);
     /*verilator no_inline_task*/
-    bit  got;
-    int  b;
-    int  par;
+    bit          got;
     int unsigned steps;
-    watchdog_cycles = 30 * SysCyclesPerMs;
-    sys_csv_open();
-    sys_loop_up(0, -8.0, 1'b1);
-
-    // Master one second ahead, so the first valid record steps the slave
+    ok = 1'b0;
     u_m.u_apb.tt_step(1, 0, 1'b0);
     sys_wait(0, 3 * SysCyclesPerMs, got);
     if (!got) begin
@@ -1115,8 +1141,15 @@
     if (sys_slave_steps == steps) fail("the first valid record did not step the slave");
     if (sys_freq_lock_falls != 0) fail("FREQ_LOCK fell across the first step");
     sys_relock("first lock");
+    ok = 1'b1;
+  endtask
 
-    // Brief drop, same bitslip, frequency stays below the threshold
+  // Brief drop, same bitslip, frequency stays below the threshold
+  task automatic sys_brief_drop();
+    /*verilator no_inline_task*/
+    bit got;
+    int b;
+    int par;
     sys_link_slip(0, b, par);
     sys_states_seen = 0;
     fork
@@ -1137,6 +1170,43 @@
     end
     sys_relock("after the brief drop");
     if (sys_freq_lock_falls != 1) fail($sformatf("FREQ_LOCK fell %0d times", sys_freq_lock_falls));
+  endtask
+
+  task automatic test_freq_lock_kept();
+    /*verilator no_inline_task*/
+    bit ok;
+    watchdog_cycles = 30 * SysCyclesPerMs;
+    sys_csv_open();
+    sys_loop_up(0, -8.0, 1'b1);
+    sys_first_lock_stepped(ok);
+    if (!ok) return;
+    sys_brief_drop();
+    sys_csv_close();
+  endtask
+
+  // ===========================================================================
+  // servo_one_lock: the disturbances of the closed-loop tests on one lock
+  // ===========================================================================
+
+  // The bring-up of freq_lock_kept locks within a few tens of intervals, so
+  // it is shared by the brief drop, a steady-state measurement of
+  // +SS_EXCHANGES records (default 50), the coarse records, the master step
+  // and the four HOLDOVER causes, each with the checks of its own test.
+  task automatic test_servo_one_lock();
+    /*verilator no_inline_task*/
+    bit          ok;
+    int unsigned count;
+    if (!$value$plusargs("SS_EXCHANGES=%d", count)) count = 50;
+    watchdog_cycles = 60 * SysCyclesPerMs + (longint'(count) + 350) * SysIntervalCycles * 11 / 10;
+    sys_csv_open();
+    sys_loop_up(0, -8.0, 1'b1);
+    sys_first_lock_stepped(ok);
+    if (!ok) return;
+    sys_brief_drop();
+    sys_steady_measure(count, 14);
+    sys_coarse_disturbance();
+    sys_master_step_disturbance();
+    sys_holdover_disturbances();
     sys_csv_close();
   endtask
 

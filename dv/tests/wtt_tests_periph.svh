@@ -1573,12 +1573,19 @@
     end
   endtask
 
+  // +STEPPED_LOCK=1 sets the master's time 1 s ahead at link-up. The first
+  // valid record then steps the slave, and PHASE_LOCK follows within a few
+  // tens of intervals instead of a slow pull-in from up to 3 ns.
   task automatic test_collisions();
     /*verilator no_inline_task*/
     int unsigned modes[NumEvents];
     bit          got;
+    int unsigned stepped;
     watchdog_cycles = 14 * SysCyclesPerMs;
     sys_loop_up(0, 0.6, 1'b1, 64'd500_000_000);
+    if ($value$plusargs("STEPPED_LOCK=%d", stepped) && stepped != 0) begin
+      u_m.u_apb.tt_step(1, 0, 1'b0);
+    end
     sys_wait(1, 400 * SysIntervalCycles, got);
     if (!got) fail("collisions: no PHASE_LOCK before the collisions");
     check_truth = 1'b0;
