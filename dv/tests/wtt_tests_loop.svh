@@ -971,8 +971,6 @@
     longint      left_fs;
     logic [19:0] left_word;
     real         left_offset_ps;
-    longint      rail_us;
-    if (!$value$plusargs("SAT_RAIL_US=%d", rail_us)) rail_us = 1000;
     sign = high ? -1.0 : 1.0;
     rail = high ? "upper" : "lower";
     rail_word = high ? 20'hFFFFF : 20'h0;
@@ -990,7 +988,7 @@
     end
     $display("%s rail reached %.3f ms after link-up", rail, sys_ms(longint'($time) -
                                                                   sys_link_fs[0]));
-    repeat (int'(SysCyclesPerMs * rail_us / 1000)) @(posedge clk_s);
+    repeat (int'(SysCyclesPerMs)) @(posedge clk_s);
     sys_status(status);
     u_s.u_apb.rd(RegIntegrator, integ);
     u_s.u_apb.rd(RegDacWord, word);
