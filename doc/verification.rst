@@ -355,8 +355,25 @@ Test                        Plusarg                 Full run in ``dv/tests.list`
                                                     checks of ``marker_seq_wrap``, so one run
                                                     stands for both
 ``latency_resets``          ``+RESETS=4``           10 resets
-``steady_state``            ``+SS_EXCHANGES=50``    200 exchanges
+``lock_full_ratio``         ``+FULL_STARTS=2``      Three starts, from +20 ppm, -20 ppm and a
+                                                    random error within 0.5 ppm
+``collisions``              ``+STEPPED_LOCK=1``     Phase lock from a start within 3 ns, pulled
+                                                    in by the bounded phase loop
 ==========================  ======================  ==============================================
+
+With ``+STEPPED_LOCK=1`` the master's time is set 1 s ahead at link-up, so
+the slave steps at its first valid record and reaches PHASE_LOCK within a
+few tens of sync intervals. The pull-in from a start within STEP_THRESH is
+still run by ``master_step_bound`` and ``dac_saturation``.
+
+``servo_one_lock`` takes the place of ``freq_lock_kept``,
+``steady_state``, ``coarse_holdover``, ``master_step_relock`` and
+``holdover_relink`` in the list. It locks once as ``freq_lock_kept`` does,
+with the master 1 s ahead, and then runs in turn the brief link drop, a
+steady-state measurement of 50 records (``+SS_EXCHANGES``), the coarse
+records of a DDMTD reset, the master's 1 s step and the four causes of
+HOLDOVER. Each part keeps the checks of its own test, and each test still
+runs alone in ``dv/tests.list``.
 
 ``make regress`` is the full regression, run outside the per-landing CI. It
 runs ``make coverage``, which runs the unit benches and every untagged entry
@@ -383,8 +400,8 @@ Steps and resets         master_step_frame, slave_step_merger, master_reset_mide
 Link faults              link_drop_midexchange, bad_crc, code_errors, unknown_seq,
                          exchange_timeout, marker_bit_error, link_idle_roles
 Servo and lock           lock_10km, lock_long_interval, holdover_relink, master_step_relock,
-                         coarse_holdover, freq_lock_kept, dac_saturation, dac_saturation_high,
-                         lock_full_ratio (N = 2^14)
+                         coarse_holdover, freq_lock_kept, servo_one_lock, dac_saturation,
+                         dac_saturation_high, lock_full_ratio (N = 2^14)
 Exchange engine          xchg_master_reset_sync_alias, xchg_master_reset_stale_dreq,
                          xchg_master_reset_old_followup, xchg_marker_seq_double_error,
                          xchg_marker_seq_double_error_s17, xchg_master_step_followup_late,
@@ -768,9 +785,11 @@ release still lacks the following:
 
 The per-landing CI took 75.4 minutes on two cores of a loaded machine (section
 10.4), above its 60 minutes. The entries of ``dv/landing.list`` at N = 2^10
-took most of it. The closed-loop tests in that list have no length
-plusargs yet, and a shorter run of each, or an idle machine, is needed to
-bring the list inside the limit without dropping a feature or a finding.
+took most of it. The list has since been shortened (section 4.2), and the
+CI has not been timed again on two cores. The two longest entries left are
+``dac_saturation``, whose pull-in after the rail takes about 250 sync
+intervals, and ``marker_header_as_sync``, which must cross 256 marker
+numbers at one SYNC per 2^14 cycles.
 
 ``make pnr`` has not finished the servo, the register file or the whole
 exchange engine (section 10.5). The servo's layout was started on the
