@@ -785,8 +785,10 @@ release still lacks the following:
 
 The per-landing CI took 75.4 minutes on two cores of a loaded machine (section
 10.4), above its 60 minutes. The entries of ``dv/landing.list`` at N = 2^10
-took most of it. The list has since been shortened (section 4.2), and the
-CI has not been timed again on two cores. The two longest entries left are
+took most of it. The list has since been shortened (section 4.2) from about
+6,300 to about 4,200 processor seconds, counted from single-job runs of the
+changed entries and the CI run's figures for the others. The CI has not been
+timed again on two cores. The two longest entries left are
 ``dac_saturation``, whose pull-in after the rail takes about 250 sync
 intervals, and ``marker_header_as_sync``, which must cross 256 marker
 numbers at one SYNC per 2^14 cycles.
