@@ -473,29 +473,42 @@ c_event_fifo_overflow            An event FIFO drops a capture
 6.1 Table
 ---------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults (M01 to M30), drawn once
-by ``mutants.py draw`` with ``shuf`` and a fixed seed from the RTL lines
-outside ``rtl/sva``, the package and the top, half of them in control logic.
-Declarations, comments and reset branches are not drawn. The fault of each
-line is the first operator of a fixed list that the line contains. The
-pairs ``==`` and ``!=``, ``&&`` and ``||``, ``+`` and ``-``, ``<`` and
-``>``, ``&`` and ``|``, and ``1'b1`` and ``1'b0`` are swapped, ``^``
-becomes ``|``, and ``!`` or ``~`` is dropped. Rows are only ever added. The following table lists the columns.
+``dv/mutants/mutants.tsv`` holds 44 one-line faults (M01 to M44). M01 to
+M30 were drawn once by ``mutants.py draw`` with ``shuf`` and a fixed seed
+from the RTL lines outside ``rtl/sva``, the package and the top, half of
+them in control logic. Declarations, comments and reset branches are not
+drawn. The fault of each drawn line is the first operator of a fixed list
+that the line contains. The pairs ``==`` and ``!=``, ``&&`` and ``||``,
+``+`` and ``-``, ``<`` and ``>``, ``&`` and ``|``, and ``1'b1`` and
+``1'b0`` are swapped, ``^`` becomes ``|``, and ``!`` or ``~`` is dropped.
+M31 and M32 were drawn the same way in place of M15 and M22, whose lines in
+the handshake crossing are gone.
+
+M33 to M44 were chosen by hand on the logic of the bounded phase loop and
+of the slave's 16-bit pairing, which no drawn row reached. M33 and M34 are
+on the PHASE entry rule, M35 and M36 on the aid error and its clamp, M37 to
+M39 on the bound compare, the held phase step and the bound flag, M40 and
+M41 on the recovery step and its flag, M42 and M43 on the 16-bit agreement
+of DELAY_RESP and FOLLOW_UP numbers, and M44 on the timeout limit. Each is a
+fault that a designer could make on that line (an inverted condition, an
+off-by-one or reversed compare, a wrong sign, a lost term or a step taken in
+the wrong cycle), and each builds. Rows are only ever added. The following
+table lists the columns.
 
 =======  ==============================================================
 Column   Contents
 =======  ==============================================================
-id       M01 to M30
+id       M01 to M44
 file     RTL file
-line     Line number when the row was drawn
+line     Line number when the row was added
 kind     control or data
 test     A suite test, a unit bench target (``unit-...``), or
          ``equiv:<module>`` for a proof of equivalence
-old      The line as drawn
+old      The line as it stood when the row was added
 new      The line with its fault
 =======  ==============================================================
 
-The drawn line is followed through every later change of its file with
+The line of a row is followed through every later change of its file with
 ``git diff`` from the commit that added the row. A row whose line was itself
 changed is reported as gone and leaves the count, because its fault no
 longer exists.
@@ -666,6 +679,58 @@ The coverage figures follow the definitions of section 5, and the cover
 points are those of the test plan. The mutant figure comes from the same CI
 run and counts 32 rows, of which two are gone (section 6.1).
 
+M33 to M44 were added after that run and ran alone with ``mutants.py run
+--only`` on commit bce9ed5, whose RTL is the release RTL. The slave rows ran
+on the schema bench, whose build took 307 s, and their two tests passed with
+``+MUTANT=0`` in 32 s and 579 s. The unit rows ran on copies of their own,
+two at a time, at a load average of 20 to 28 on eight cores. The time of a
+unit row in the following table includes its own bench build, and that of
+a slave row is its test run alone.
+
+=====  ======================  ==================================================  ======================  ========  ========
+Row    Line                    Fault                                               Test                    Result    Time (s)
+=====  ======================  ==================================================  ======================  ========  ========
+M33    wtt_servo.sv:240        Entry allowed at abs(FREQ_ERROR) = ENTRY_THRESH     ``unit-servo``          killed    381
+M34    wtt_servo.sv:429        Large record steps STEP without an allowed entry    ``unit-servo``          killed    383
+M35    wtt_servo.sv:266        Sign of h x BOUND_FREQ in the aid error reversed    ``unit-servo``          killed    376
+M36    wtt_servo.sv:279        Upper aid clamp only with bits 32 and 31 both set   ``unit-servo``          survived  810
+M37    wtt_servo_calc.sv:175   Bound compare reversed                              ``unit-servo``          killed    362
+M38    wtt_servo_calc.sv:195   Held step keeps P0, as the flag is read early       ``unit-servo``          killed    648
+M39    wtt_servo.sv:805        Bound flag cleared by aid steps, kept by recovery   ``unit-servo``          killed    634
+M40    wtt_servo.sv:355        Recovery step with FREQ_KP as well as FREQ_KI       ``unit-servo``          survived  1162
+M41    wtt_servo.sv:458        Recovery and aid steps only with both flags set     ``unit-servo``          killed    724
+M42    wtt_xchg_slave.sv:235   Message numbers compared on their low byte          ``unknown_seq``         killed    19
+M43    wtt_xchg_slave.sv:397   High byte of DELAY_RESP unchecked after FOLLOW_UP   ``unknown_seq``         killed    16
+M44    wtt_xchg_slave.sv:519   XCHG_TIMEOUT truncated to 20 bits, not limited      ``xchg_timeout_limit``  killed    17
+=====  ======================  ==================================================  ======================  ========  ========
+
+The slave rows were all stopped by assertions of the exchange-table
+properties (``a_resp_counted`` for M42 and M43, ``a_timer_sane`` for M44)
+before their tests reached their own checks. M33 and M38 were stopped by
+servo checker assertions, and the other killed servo rows by the unit
+bench's comparison with its model.
+
+M36 survives because ``unit-servo`` takes the aid clamp only in its two
+directed steps, which use the reset FREQ_KI. At that gain any error above
+about 3.1 x 10^8 already saturates dI at 2^36, so the clamped and the
+unclamped error give the same I and W. In the directed step
+(y = 2^31 - 1, h = +1, BOUND_FREQ = 429,497) the Interface Specification
+(section 13) gives an error of 2^31 - 1, and the mutant uses
+2^31 + 429,496 and ends on the upper rail with the same word. A step with
+FREQ_KI below 32 (mantissa over 2^shift) would show the clamp. M36 also
+passed seeds 6 and 7 at 3,000 events, where the clamp was again taken only
+in the directed steps.
+
+M40 survives the two seeds of ``unit-servo``. The Interface Specification
+(section 13) gives P = 0 for a recovery step, and the mutant adds
+mul(FREQ_KP, y). FREQ_KP is zero in the reset configuration of the unit
+bench and in four of the six choices of its random configurations, and the
+bench takes only 21 and 9 recovery steps in the two seeds, none of which
+changed the word. Seeds 6 to 8 also passed, and seed 9 stopped on the
+checker assertion ``a_phase_term_bounded``, which seed 9 passes without the
+mutant. The bench can therefore see the fault, and only its two seeds miss
+it.
+
 10.3 Formal Proofs
 ------------------
 
@@ -782,9 +847,10 @@ exchange engine has run twice and has not reached the end of detailed
 routing. Both misses are listed with their best figures in the README.
 
 ``make regress`` has not run on the release commit. Its coverage build, the
-whole suite of ``dv/tests.list`` and every mutant row therefore have no
-figures on the release RTL. The mutant rows on lines of the servo and the
-exchange table that changed have not been checked against their lines.
+whole suite of ``dv/tests.list`` and mutant rows M01 to M32 therefore have
+no figures on the release RTL. Those rows were located on the release RTL
+without a build. M15 and M22 are gone, and the other 30 find their lines
+and apply. Only M33 to M44 have run on the release RTL (section 10.2).
 
 11.3 Failing Tests
 ------------------
@@ -853,6 +919,11 @@ M01 and M02 are waived in ``dv/mutants/waivers.tsv``. M01 shows only with an
 rx_clk at a third of its rate, which lies outside the clock table, and its
 depth-46 counterexample was not reproduced (a bounded run passed depth 42
 and was stopped). The drop branch of M02 cannot change what is resent.
+
+M36 and M40 survive ``unit-servo`` (section 10.2) and are not waived, so
+``make mutants`` fails on them until the servo unit bench takes an aid step
+with a clamped error at a FREQ_KI below 32, and a recovery step with a
+nonzero FREQ_KP.
 
 M27 is proved equivalent on the master with the registered role of the
 exchange engine (``formal/wtt_xchg_master_env.sv``), because the proof on the
