@@ -7,6 +7,9 @@ package wtt_ref_servo_pkg;
 
   localparam longint MaxI = (64'sd1 <<< 36) - 1;
   localparam longint ProductLimit = 64'sd1 <<< 36;
+  localparam longint ErrorMax = (64'sd1 <<< 31) - 1;
+  localparam longint ErrorMin = -(64'sd1 <<< 31);
+  localparam longint OffsetMin = 64'sh8000_0000_0000_0000;
   localparam int unsigned CounterMax = 255;
   localparam int unsigned IntervalMin = 14;
   localparam int unsigned IntervalMax = 24;
@@ -224,6 +227,18 @@ package wtt_ref_servo_pkg;
       loop_step(mul(ki, e), mul(kp, e));
     endfunction
 
+    // Phase-loop error of an offset, clamped to 32 bits
+    static function longint phase_error(longint offset);
+      if (offset == OffsetMin) return ErrorMax;
+      return clamp(-offset, ErrorMin, ErrorMax);
+    endfunction
+
+    // Offset magnitude for the thresholds, offset_wide above every threshold
+    static function longint offset_magnitude(wtt_xrec_t rec);
+      if (rec.offset_wide || rec.offset == OffsetMin) return 64'sh7FFF_FFFF_FFFF_FFFF;
+      return magnitude(longint'(rec.offset));
+    endfunction
+
     function longint bound_term();
       longint b;
       b = longint'(cfg.phase_bound) <<< 16;
@@ -246,13 +261,14 @@ package wtt_ref_servo_pkg;
       end
     endfunction
 
+    // Aid error before the clamp to 32 bits
+    function longint aid_error(logic signed [31:0] y);
+      return longint'(y) + (bound_positive ? longint'(cfg.bound_freq) : -longint'(cfg.bound_freq));
+    endfunction
+
     // Frequency aid while the phase term is held
     function void aid_step(logic signed [31:0] y);
-      longint target;
-      longint e;
-      target = bound_positive ? longint'(cfg.bound_freq) : -longint'(cfg.bound_freq);
-      e = clamp(longint'(y) + target, -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
-      loop_step(mul(cfg.freq_ki, e), bound_term());
+      loop_step(mul(cfg.freq_ki, clamp(aid_error(y), ErrorMin, ErrorMax)), bound_term());
       cov[COV_AID_STEP]++;
     endfunction
 
@@ -453,7 +469,6 @@ package wtt_ref_servo_pkg;
 
     function void phase_record(wtt_xrec_t rec, bit is_large);
       longint mag;
-      longint e;
       missed   = 0;
       recovery = 1'b0;
       if (is_large) begin
@@ -469,15 +484,11 @@ package wtt_ref_servo_pkg;
         end
       end else begin
         large_run = 0;
-        e = clamp(-longint'(rec.offset), -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
-        if (rec.offset == 64'sh8000_0000_0000_0000) e = (64'sd1 <<< 31) - 1;
-        phase_step(e);
+        phase_step(phase_error(longint'(rec.offset)));
       end
 
-      // Lock counting, offset_wide above every threshold
-      mag = rec.offset_wide ? 64'sh7FFF_FFFF_FFFF_FFFF :
-          rec.offset == 64'sh8000_0000_0000_0000 ? 64'sh7FFF_FFFF_FFFF_FFFF :
-          magnitude(longint'(rec.offset));
+      // Lock counting
+      mag = offset_magnitude(rec);
       if (mag < longint'(cfg.phase_thresh)) phase_ok = bump(phase_ok);
       else phase_ok = 0;
       if (phase_ok >= run_of(cfg.phase_lock_run) && !phase_lock) begin
@@ -525,8 +536,7 @@ package wtt_ref_servo_pkg;
         return;
       end
       valid = !rec.coarse;
-      is_large = valid && (rec.offset_wide || rec.offset == 64'sh8000_0000_0000_0000 ||
-                           magnitude(longint'(rec.offset)) > longint'(cfg.step_thresh));
+      is_large = valid && offset_magnitude(rec) > longint'(cfg.step_thresh);
       if (valid && rec.offset_wide) cov[COV_WIDE_OFFSET]++;
 
       case (state)

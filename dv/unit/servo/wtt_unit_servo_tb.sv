@@ -68,16 +68,13 @@ module wtt_unit_servo_tb
 
 
   // ===========================================================================
-  // Model of section 13 as this bench checks it
+  // Reference model and the bench's cover counts
   // ===========================================================================
 
-  // The reference model of dv/ref is extended here with the rules that the
-  // Interface Specification, section 13, added for the bounded phase loop:
-  // the PHASE entry rule (abs(FREQ_ERROR) < ENTRY_THRESH) and the STEP rule on
-  // STEP_THRESH, the bound of the phase term (PHASE_BOUND), the aid step
-  // (BOUND_FREQ) and the bound flag. The methods below replace those of the
-  // reference model that these rules change; every other rule is the
-  // reference model's.
+  wtt_ref_servo model;
+
+  // Cases of the bound, aid, entry and recovery rules, counted around the
+  // model's steps
   typedef enum int {
     COVB_BOUND_HELD,      // phase step held at the bound
     COVB_BOUND_HELD_NEG,  // ... at -B
@@ -92,6 +89,9 @@ module wtt_unit_servo_tb
     COVB_COUNT
   } covb_e;
 
+  int unsigned covb      [COVB_COUNT];
+  int unsigned cov_before[ COV_COUNT];
+
   function automatic string covb_name(int i);
     covb_e rule;
     rule = covb_e'(i);
@@ -99,262 +99,67 @@ module wtt_unit_servo_tb
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
-  /* verilator lint_off DECLFILENAME */
-  class wtt_unit_servo_model extends wtt_ref_servo;
-    bit          bound_flag;
-    bit          bound_neg;
-    bit          recover;
-    int unsigned covb[COVB_COUNT];
-
-    function new();
-      super.new();
-      bound_flag = 1'b0;
-      bound_neg  = 1'b0;
-      recover    = 1'b0;
-    endfunction
-
-    // SERVO_STATE.at_bound: the flag, clear outside PHASE
-    function bit at_bound();
-      return bound_flag && state == SERVO_PHASE;
-    endfunction
-
-    function longint bound_term();
-      return longint'(cfg.phase_bound) <<< 16;
-    endfunction
-
-    // The loop step of section 13.5 with given dI and P
-    function void loop_step(longint d, longint p);
-      longint s;
-      s = integ + d + p;
-      if (d > 0 && s > MaxI) begin
-        integ = integ > clamp(MaxI - p, 0, MaxI) ? integ : clamp(MaxI - p, 0, MaxI);
-        cov[COV_ANTIWINDUP_HIGH]++;
-      end else if (d < 0 && s < 0) begin
-        integ = integ < clamp(-p, 0, MaxI) ? integ : clamp(-p, 0, MaxI);
-        cov[COV_ANTIWINDUP_LOW]++;
-      end else begin
-        integ = clamp(integ + d, 0, MaxI);
-      end
-      word = clamp(integ + p, 0, MaxI);
-      loads++;
-      if (dac_word() == '1) cov[COV_RAIL_HIGH]++;
-      if (dac_word() == '0) cov[COV_RAIL_LOW]++;
-    endfunction
-
-    // Phase step with the bound
-    function void phase_step(longint e);
-      longint p0;
-      longint b;
-      p0 = mul(cfg.phase_kp, e);
-      b  = bound_term();
-      if (magnitude(p0) <= b) begin
-        if (bound_flag) begin
-          covb[COVB_BOUND_FREE]++;
-          cov[COV_BOUND_RELEASED]++;
-        end
-        loop_step(mul(cfg.phase_ki, e), p0);
-        bound_flag = 1'b0;
-      end else begin
-        loop_step(0, p0 < 0 ? -b : b);
-        bound_flag = 1'b1;
-        bound_neg  = p0 < 0;
-        covb[COVB_BOUND_HELD]++;
-        cov[COV_BOUND_HELD]++;
-        if (p0 < 0) covb[COVB_BOUND_HELD_NEG]++;
-      end
-    endfunction
-
-    function void aid_step(longint y);
-      longint e;
-      longint h;
-      h = bound_neg ? -1 : 1;
-      e = y + h * longint'(cfg.bound_freq);
-      if (e > (64'sd1 <<< 31) - 1 || e < -(64'sd1 <<< 31)) covb[COVB_AID_CLAMP]++;
-      e = clamp(e, -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
-      loop_step(mul(cfg.freq_ki, e), h * bound_term());
-      covb[COVB_AID_STEP]++;
-      cov[COV_AID_STEP]++;
-    endfunction
-
-    function void freq_update(logic signed [31:0] y);
-      if (state != SERVO_PHASE) recover = 1'b0;
-      if (servo_en && state == SERVO_PHASE) begin
-        freq_error = y;
-        if (recover) begin
-          loop_step(mul(cfg.freq_ki, longint'(y)), 0);
-          bound_flag = 1'b0;
-          covb[COVB_RECOVERY_STEP]++;
-          cov[COV_RECOVERY_STEP]++;
-          unlock_count(y);
-        end else if (bound_flag) begin
-          aid_step(longint'(y));
-          unlock_count(y);
-          if (state != SERVO_PHASE) covb[COVB_AID_UNLOCK]++;
-        end else begin
-          unlock_count(y);
-        end
-      end else begin
-        super.freq_update(y);
-      end
-    endfunction
-
-    function void phase_record(wtt_xrec_t xrec, bit is_large);
-      longint mag;
-      longint e;
-      missed = 0;
-      if (is_large) begin
-        large_run = bump(large_run);
-        cov[COV_LARGE_HELD]++;
-        if (large_run >= run_of(cfg.step_run)) begin
-          issue_step(xrec);
-          state = SERVO_STEP;
-          clear_counters();
-          cov[COV_STEP_RUN]++;
-          return;
-        end
-      end else begin
-        large_run = 0;
-        e = clamp(-longint'(xrec.offset), -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
-        if (xrec.offset == 64'sh8000_0000_0000_0000) e = (64'sd1 <<< 31) - 1;
-        phase_step(e);
-      end
-
-      // Lock counting, offset_wide above every threshold
-      mag = xrec.offset_wide ? 64'sh7FFF_FFFF_FFFF_FFFF :
-          xrec.offset == 64'sh8000_0000_0000_0000 ? 64'sh7FFF_FFFF_FFFF_FFFF :
-          magnitude(longint'(xrec.offset));
-      if (mag < longint'(cfg.phase_thresh)) phase_ok = bump(phase_ok);
-      else phase_ok = 0;
-      if (phase_ok >= run_of(cfg.phase_lock_run) && !phase_lock) begin
-        phase_lock = 1'b1;
-        cov[COV_PHASE_LOCK]++;
-      end
-      if (phase_lock) begin
-        if (mag > longint'(cfg.phase_unlock_thresh)) phase_bad = bump(phase_bad);
-        else phase_bad = 0;
-        if (phase_bad >= run_of(cfg.unlock_run)) begin
-          phase_lock = 1'b0;
-          phase_ok   = 0;
-          phase_bad  = 0;
-          cov[COV_PHASE_UNLOCK]++;
-        end
-      end
-    endfunction
-
-    // Entry allowed: abs(FREQ_ERROR) < ENTRY_THRESH, FREQ_ERROR as the record
-    // finds it
-    function bit entry_allowed();
-      return magnitude(longint'(freq_error)) < longint'(cfg.entry_thresh);
-    endfunction
-
-    function void record(wtt_xrec_t xrec, logic [EpochWidth-1:0] cur_epoch, longint cycle);
-      bit     valid;
-      bit     is_large;
-      bit     is_inside;
-      longint gap;
-      longint span;
-      int     top;
-
-      // Interval learning and timer restart, for every record
-      if (have_prev_rec && xrec.seq == prev_seq + 16'd1) begin
-        gap  = cycle - prev_rec_cycle;
-        span = gap + gap / 2;
-        top  = 0;
-        for (int i = 0; i < 63; i++) if (span[i]) top = i;
-        interval_log2 = top < IntervalMin ? IntervalMin : top > IntervalMax ? IntervalMax : top;
-        cov[COV_INTERVAL_LEARNED]++;
-      end
-      have_prev_rec = 1'b1;
-      prev_seq = xrec.seq;
-      prev_rec_cycle = cycle;
-      timer_origin = cycle;
-      timer_misses = 0;
-
-      if (!servo_en) return;
-      if (xrec.local_epoch != cur_epoch) begin
-        cov[COV_OLD_EPOCH]++;
-        return;
-      end
-      valid = !xrec.coarse;
-      is_large = valid && (xrec.offset_wide || xrec.offset == 64'sh8000_0000_0000_0000 ||
-                           magnitude(longint'(xrec.offset)) > longint'(cfg.step_thresh));
-      is_inside = valid && !xrec.offset_wide && xrec.offset != 64'sh8000_0000_0000_0000 &&
-          magnitude(longint'(xrec.offset)) < longint'(cfg.phase_thresh);
-      if (valid && xrec.offset_wide) cov[COV_WIDE_OFFSET]++;
-
-      if (state != SERVO_PHASE) recover = 1'b0;
-      case (state)
-        SERVO_STEP: begin
-          if (valid && !step_pending) begin
-            if (!entry_allowed()) begin
-              covb[COVB_ENTRY_REFUSED]++;
-              cov[COV_ENTRY_REFUSED]++;
-            end else if (is_large) begin
-              issue_step(xrec);
-              covb[COVB_ENTRY_STEP]++;
-            end else begin
-              enter_phase(cycle);
-              bound_flag = 1'b0;
-              cov[COV_PHASE_DIRECT]++;
-              if (!is_inside) covb[COVB_ENTRY_OUTSIDE]++;
-              phase_record(xrec, 1'b0);
-            end
-          end
-        end
-        SERVO_PHASE: begin
-          if (valid) begin
-            recover = 1'b0;
-            phase_record(xrec, is_large);
-          end else begin
-            cov[COV_COARSE_MISSED]++;
-            recover = 1'b1;
-            missed_one();
-          end
-        end
-        SERVO_HOLDOVER: begin
-          if (cause == CAUSE_MISSED && valid) begin
-            cov[COV_LEAVE_BY_RECORD]++;
-            leave_holdover();
-          end
-        end
-        default: ;
-      endcase
-    endfunction
-
-    function void step_done(longint cycle);
-      super.step_done(cycle);
-      bound_flag = 1'b0;
-      recover    = 1'b0;
-    endfunction
-  endclass
-  /* verilator lint_on DECLFILENAME */
+  function automatic bit took(cov_e rule);
+    return model.cov[rule] != cov_before[rule];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wtt_unit_servo_model         model;
+  // Record into the model
+  function automatic void predict_record(wtt_xrec_t xrec, logic [EpochWidth-1:0] cur_epoch,
+                                         longint at);
+    wtt_servo_state_e state_before;
+    bit               outside;
+    cov_before   = model.cov;
+    state_before = model.state;
+    model.record(xrec, cur_epoch, at);
+
+    if (took(COV_BOUND_HELD)) begin
+      covb[COVB_BOUND_HELD]++;
+      if (!model.bound_positive) covb[COVB_BOUND_HELD_NEG]++;
+    end
+    if (took(COV_BOUND_RELEASED)) covb[COVB_BOUND_FREE]++;
+    if (took(COV_ENTRY_REFUSED)) covb[COVB_ENTRY_REFUSED]++;
+    if (took(COV_STEP_ISSUED) && state_before == SERVO_STEP) covb[COVB_ENTRY_STEP]++;
+    outside = wtt_ref_servo::offset_magnitude(xrec) >= longint'(model.cfg.phase_thresh);
+    if (took(COV_PHASE_DIRECT) && outside) covb[COVB_ENTRY_OUTSIDE]++;
+  endfunction
+
+  // Update of the slave port into the model
+  function automatic void predict_freq(logic signed [31:0] y);
+    cov_before = model.cov;
+    model.freq_update(y);
+
+    if (took(COV_AID_STEP)) begin
+      covb[COVB_AID_STEP]++;
+      if (model.aid_error(y) > ErrorMax || model.aid_error(y) < ErrorMin) covb[COVB_AID_CLAMP]++;
+      if (model.state != SERVO_PHASE) covb[COVB_AID_UNLOCK]++;
+    end
+    if (took(COV_RECOVERY_STEP)) covb[COVB_RECOVERY_STEP]++;
+  endfunction
 
   // ===========================================================================
   // Monitors
   // ===========================================================================
 
-  longint                      cycle;
-  int                          n_errors;
-  int                          n_checks;
-  int unsigned                 loads_seen;
-  bit                          count_loads;
-  int unsigned                 steps_seen;
-  wtt_step_t                   step_seen;
-  bit                          step_open;
-  logic         [DacWidth-1:0] dac_prev;
+  longint                     cycle;
+  int                         n_errors;
+  int                         n_checks;
+  int unsigned                loads_seen;
+  bit                         count_loads;
+  int unsigned                steps_seen;
+  wtt_step_t                  step_seen;
+  bit                         step_open;
+  logic        [DacWidth-1:0] dac_prev;
 
-  string                       history     [$];
+  string                      history     [$];
 
   // Latency of each dac_load after the record or update that caused it
   // (section 13.8: at most 40 cycles), for events met by an idle servo
   localparam longint LoadLatencyMax = 40;
-  longint                      cause_cycle;
-  bit                          cause_open;
-  longint                      load_latency_max;
-  longint                      load_latency_last[$];
+  longint                     cause_cycle;
+  bit                         cause_open;
+  longint                     load_latency_max;
+  longint                     load_latency_last[$];
 
   // Recent events, printed before the first error after each resynchronization
   task automatic note(string what);
@@ -435,8 +240,8 @@ module wtt_unit_servo_tb
     end
     if (status.holdover != (model.state == SERVO_HOLDOVER))
       error($sformatf("%s: holdover flag", where));
-    if (status.at_bound != model.at_bound()) begin
-      error($sformatf("%s: at_bound %0b, model %0b", where, status.at_bound, model.at_bound()));
+    if (status.at_bound != model.at_bound) begin
+      error($sformatf("%s: at_bound %0b, model %0b", where, status.at_bound, model.at_bound));
     end
     if (dac_word != model.dac_word() || status.dac_word != model.dac_word()) begin
       error($sformatf(
@@ -590,7 +395,7 @@ module wtt_unit_servo_tb
          model.freq_bad
          ));
     if (ddmtd_result[port].freq_valid && int'(port) == model.slave()) begin
-      model.freq_update(ddmtd_result[port].freq);
+      predict_freq(ddmtd_result[port].freq);
     end
     finish_event("freq update");
   endtask
@@ -642,7 +447,7 @@ module wtt_unit_servo_tb
     rec = r;
     rec_valid = 1'b1;
     mark_cause();
-    model.record(r, epoch, cycle + 1);
+    predict_record(r, epoch, cycle + 1);
     @(negedge clk);
     rec_valid = 1'b0;
     finish_event("record");
@@ -1116,83 +921,46 @@ module wtt_unit_servo_tb
   // Directed sequence: bound, aid, entry and STEP rules with exact values
   // ===========================================================================
 
-  // Expected I and W from section 13.5, kept by this sequence alone
+  // I and W that this sequence expects, kept in a second instance of the
+  // reference model that is stepped one loop rule at a time. It sees none of
+  // the events, so the model's own handling of them is checked as well.
+  wtt_ref_servo expected;
+
+  // Phase step of a record with offset o (not large); returns whether the
+  // step is held at the bound
+  function automatic bit expect_phase(wtt_servo_cfg_t c, longint o);
+    expected.cfg = c;
+    expected.phase_step(wtt_ref_servo::phase_error(o));
+    return expected.at_bound;
+  endfunction
+
+  // Aid step at the bound of sign h
   /* verilator lint_off UNUSEDSIGNAL */
-  localparam longint SpecMaxI = (64'sd1 <<< 36) - 1;
-  localparam longint SpecErrMax = (64'sd1 <<< 31) - 1;
-  localparam longint SpecErrMin = -(64'sd1 <<< 31);
-
-  longint xI;
-  longint xW;
-
-  function automatic longint spec_clamp(longint v, longint lo, longint hi);
-    return v < lo ? lo : v > hi ? hi : v;
-  endfunction
-
-  // mul(g, e) = sign(e) x min(floor(mant x abs(e) / 2^shift), 2^36)
-  function automatic longint spec_mul(wtt_gain_t g, longint e);
-    longint m;
-    longint p;
-    m = e < 0 ? -e : e;
-    p = (longint'(g.mant) * m) >>> g.shift;
-    if (p > (64'sd1 <<< 36)) p = 64'sd1 <<< 36;
-    return e < 0 ? -p : p;
-  endfunction
-
-  // One loop step with dI = d and P = p, anti-windup as in section 13.5
-  function automatic void spec_step(longint d, longint p);
-    longint sum;
-    sum = xI + d + p;
-    if (d > 0 && sum > SpecMaxI) begin
-      xI = xI > spec_clamp(SpecMaxI - p, 0, SpecMaxI) ? xI : spec_clamp(SpecMaxI - p, 0, SpecMaxI);
-    end else if (d < 0 && sum < 0) begin
-      xI = xI < spec_clamp(-p, 0, SpecMaxI) ? xI : spec_clamp(-p, 0, SpecMaxI);
-    end else begin
-      xI = spec_clamp(xI + d, 0, SpecMaxI);
+  task automatic expect_aid(wtt_servo_cfg_t c, longint y, int h);
+    if (!expected.at_bound || expected.bound_positive != (h > 0)) begin
+      error($sformatf("bound: sequence error, aid step without a bound of sign %0d", h));
     end
-    xW = spec_clamp(xI + p, 0, SpecMaxI);
-  endfunction
-
-  // Phase step of a record with offset o (not large), bound B = pb x 2^16;
-  // returns whether the step is held at the bound
-  function automatic bit spec_phase(wtt_servo_cfg_t c, longint o);
-    longint e;
-    longint p0;
-    longint b;
-    e  = spec_clamp(-o, SpecErrMin, SpecErrMax);
-    p0 = spec_mul(c.phase_kp, e);
-    b  = longint'(c.phase_bound) <<< 16;
-    if ((p0 < 0 ? -p0 : p0) <= b) begin
-      spec_step(spec_mul(c.phase_ki, e), p0);
-      return 1'b0;
-    end
-    spec_step(0, p0 < 0 ? -b : b);
-    return 1'b1;
-  endfunction
-
-  // Aid step with the bound flag's sign h
-  function automatic void spec_aid(wtt_servo_cfg_t c, longint y, longint h);
-    longint e;
-    e = spec_clamp(y + h * longint'(c.bound_freq), SpecErrMin, SpecErrMax);
-    spec_step(spec_mul(c.freq_ki, e), h * (longint'(c.phase_bound) <<< 16));
-  endfunction
+    expected.cfg = c;
+    expected.aid_step(32'(y));
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Frequency loop step in FREQ or STEP
-  function automatic void spec_freq(wtt_servo_cfg_t c, longint y);
-    spec_step(spec_mul(c.freq_ki, y), spec_mul(c.freq_kp, y));
+  function automatic void expect_freq(wtt_servo_cfg_t c, longint y);
+    expected.cfg = c;
+    expected.pi_update(c.freq_kp, c.freq_ki, y);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   task automatic check_exact(string where, wtt_servo_state_e want_state, bit want_bound);
     n_checks++;
-    if (longint'(u_dut.integ_q) != xI || longint'(u_dut.out_q) != xW) begin
+    if (longint'(u_dut.integ_q) != expected.integ || longint'(u_dut.out_q) != expected.word) begin
       error($sformatf(
             "bound: %s: I %0d W %0d, section 13 gives I %0d W %0d",
             where,
             longint'(u_dut.integ_q),
             longint'(u_dut.out_q),
-            xI,
-            xW
+            expected.integ,
+            expected.word
             ));
     end
     if (status.state != want_state || status.at_bound != want_bound) begin
@@ -1205,9 +973,9 @@ module wtt_unit_servo_tb
             want_bound
             ));
     end
-    if (dac_word != DacWidth'(xW >>> 16)) begin
+    if (dac_word != expected.dac_word()) begin
       error($sformatf("bound: %s: dac_word %05h, W gives %05h", where, dac_word,
-                      DacWidth'(xW >>> 16)));
+                      expected.dac_word()));
     end
   endtask
 
@@ -1235,8 +1003,8 @@ module wtt_unit_servo_tb
     model.freq_level[0] = 32'(y);
     ddmtd_update[0] = 1'b1;
     mark_cause();
-    model.record(r, epoch, cycle + 1);
-    model.freq_update(32'(y));
+    predict_record(r, epoch, cycle + 1);
+    predict_freq(32'(y));
     @(negedge clk);
     rec_valid = 1'b0;
     ddmtd_update[0] = 1'b0;
@@ -1262,13 +1030,14 @@ module wtt_unit_servo_tb
     set_roles({ROLE_MASTER, ROLE_SLAVE});
     set_freq_valid(0, 1'b1);
     set_link(0, 1'b1);
-    xI = longint'(DacNominal) <<< 16;
-    xW = xI;
+    expected = new();
+    expected.dac_manual = DacNominal;
+    expected.apply_levels();
     set_enable(1'b1);
     check_exact("enabled", SERVO_FREQ, 1'b0);
     repeat (wtt_ref_servo::run_of(c.freq_lock_run)) begin
       ev_freq(0, 0);
-      spec_freq(c, 0);
+      expect_freq(c, 0);
     end
     check_exact("FREQ_LOCK on y = 0", SERVO_STEP, 1'b0);
   endtask
@@ -1291,14 +1060,14 @@ module wtt_unit_servo_tb
 
     // Entry refused at abs(y) = ENTRY_THRESH, either sign, also for a large record
     ev_freq(0, entry);
-    spec_freq(c, entry);
+    expect_freq(c, entry);
     loads0 = loads_seen;
     steps0 = steps_seen;
     ev_record(1'b0, 1'b0, 1'b0, 1000);
     check_exact("record at y = +ENTRY_THRESH", SERVO_STEP, 1'b0);
     check_quiet("record at y = +ENTRY_THRESH", loads0, steps0);
     ev_freq(0, -entry);
-    spec_freq(c, -entry);
+    expect_freq(c, -entry);
     loads0 = loads_seen;
     ev_record(1'b0, 1'b0, 1'b0, -1000);
     ev_record(1'b0, 1'b0, 1'b0, 64'sd65_536_000_000);
@@ -1307,7 +1076,7 @@ module wtt_unit_servo_tb
 
     // Allowed at ENTRY_THRESH - 1: a record above STEP_THRESH steps (refused here)
     ev_freq(0, -(entry - 1));
-    spec_freq(c, -(entry - 1));
+    expect_freq(c, -(entry - 1));
     respond_refuse_pct = 100;
     ev_record(1'b0, 1'b0, 1'b0, longint'(c.step_thresh) + 1);
     respond_refuse_pct = 0;
@@ -1317,16 +1086,16 @@ module wtt_unit_servo_tb
     // A record at STEP_THRESH is not large: PHASE without a step, even though it
     // is far outside PHASE_THRESH, and its phase step is held at -B with I kept
     steps0 = steps_seen;
-    xI = xW;
-    held = spec_phase(c, longint'(c.step_thresh));
+    expected.enter_phase(cycle);
+    held = expect_phase(c, longint'(c.step_thresh));
     if (!held) error("bound: sequence error, entry step not held");
     ev_record(1'b0, 1'b0, 1'b0, longint'(c.step_thresh));
     check_exact("entry at STEP_THRESH held at -B", SERVO_PHASE, 1'b1);
     check_quiet("entry at STEP_THRESH", loads_seen, steps0);
-    if (xW != xI - b) error("bound: sequence error, W is not I - B");
+    if (expected.word != expected.integ - b) error("bound: sequence error, W is not I - B");
 
     // Held again: the integrator does not wind up
-    void'(spec_phase(c, 100_000));
+    void'(expect_phase(c, 100_000));
     ev_record(1'b0, 1'b0, 1'b0, 100_000);
     check_exact("second step held at -B", SERVO_PHASE, 1'b1);
 
@@ -1334,12 +1103,12 @@ module wtt_unit_servo_tb
     ys = '{0, -300_000, 1_000_000, 250_000};
     foreach (ys[i]) begin
       ev_freq(0, ys[i]);
-      spec_aid(c, ys[i], -1);
+      expect_aid(c, ys[i], -1);
       check_exact($sformatf("aid step at -B, y %0d", ys[i]), SERVO_PHASE, 1'b1);
     end
 
     // A phase step inside the bound is the normal step and clears the flag
-    held = spec_phase(c, -1000);
+    held = expect_phase(c, -1000);
     ev_record(1'b0, 1'b0, 1'b0, -1000);
     check_exact("step inside the bound", SERVO_PHASE, 1'b0);
 
@@ -1351,11 +1120,11 @@ module wtt_unit_servo_tb
     check_quiet("update with the flag clear", loads0, steps0);
 
     // Held at +B, then an aid step at h = +1
-    void'(spec_phase(c, -100_000));
+    void'(expect_phase(c, -100_000));
     ev_record(1'b0, 1'b0, 1'b0, -100_000);
     check_exact("step held at +B", SERVO_PHASE, 1'b1);
     ev_freq(0, 100_000);
-    spec_aid(c, 100_000, 1);
+    expect_aid(c, 100_000, 1);
     check_exact("aid step at +B", SERVO_PHASE, 1'b1);
 
     // PHASE_BOUND lowered in PHASE with the flag set: the next aid step and the
@@ -1364,15 +1133,15 @@ module wtt_unit_servo_tb
     set_cfg(c);
     check_exact("PHASE_BOUND lowered", SERVO_PHASE, 1'b1);
     ev_freq(0, -200_000);
-    spec_aid(c, -200_000, 1);
+    expect_aid(c, -200_000, 1);
     check_exact("aid step at the lowered bound", SERVO_PHASE, 1'b1);
-    void'(spec_phase(c, -20_000));
+    void'(expect_phase(c, -20_000));
     ev_record(1'b0, 1'b0, 1'b0, -20_000);
     check_exact("step held at the lowered bound", SERVO_PHASE, 1'b1);
     // Raised: an offset held before is now inside
     c.phase_bound = 16'hFFFF;
     set_cfg(c);
-    held = spec_phase(c, -100_000);
+    held = expect_phase(c, -100_000);
     if (held) error("bound: sequence error, step held at the raised bound");
     ev_record(1'b0, 1'b0, 1'b0, -100_000);
     check_exact("step inside the raised bound", SERVO_PHASE, 1'b0);
@@ -1380,32 +1149,34 @@ module wtt_unit_servo_tb
     // Aid error clamped to 2^31 - 1, integrator stopped where W meets the upper rail
     c.phase_bound = 16'd4096;
     set_cfg(c);
-    void'(spec_phase(c, -100_000));
+    void'(expect_phase(c, -100_000));
     ev_record(1'b0, 1'b0, 1'b0, -100_000);
     check_exact("held at +B again", SERVO_PHASE, 1'b1);
-    ev_freq(0, SpecErrMax);
-    spec_aid(c, SpecErrMax, 1);
+    ev_freq(0, ErrorMax);
+    expect_aid(c, ErrorMax, 1);
     check_exact("aid step clamped high", SERVO_PHASE, 1'b1);
-    if (xW != SpecMaxI || !status.rail_high) error("bound: aid step at the upper rail not reached");
+    if (expected.word != MaxI || !status.rail_high)
+      error("bound: aid step at the upper rail not reached");
     ev_freq(0, 0);
-    spec_aid(c, 0, 1);
+    expect_aid(c, 0, 1);
     check_exact("aid step at the upper rail", SERVO_PHASE, 1'b1);
 
     // Held at -B, aid error clamped to -2^31, integrator stopped at the lower rail
-    void'(spec_phase(c, 100_000));
+    void'(expect_phase(c, 100_000));
     ev_record(1'b0, 1'b0, 1'b0, 100_000);
     check_exact("held at -B again", SERVO_PHASE, 1'b1);
-    ev_freq(0, SpecErrMin);
-    spec_aid(c, SpecErrMin, -1);
+    ev_freq(0, ErrorMin);
+    expect_aid(c, ErrorMin, -1);
     check_exact("aid step clamped low", SERVO_PHASE, 1'b1);
-    if (xW != 0 || !status.rail_low) error("bound: aid step at the lower rail not reached");
+    if (expected.word != 0 || !status.rail_low)
+      error("bound: aid step at the lower rail not reached");
 
     // The unlock run goes on through aid steps; the last one steps, then FREQ
     // with I := W and the flag clear
     for (int i = 1; i < wtt_ref_servo::run_of(c.unlock_run); i++) begin
       ev_freq(0, -10 * PpmUnits);
-      spec_aid(c, -10 * PpmUnits, -1);
-      if (i + 1 == wtt_ref_servo::run_of(c.unlock_run)) xI = xW;
+      expect_aid(c, -10 * PpmUnits, -1);
+      if (i + 1 == wtt_ref_servo::run_of(c.unlock_run)) expected.integ = expected.word;
       check_exact($sformatf("aid step %0d above FREQ_UNLOCK", i + 1),
                   (i + 1 == wtt_ref_servo::run_of(c.unlock_run)) ? SERVO_FREQ : SERVO_PHASE,
                   i + 1 != wtt_ref_servo::run_of(c.unlock_run));
@@ -1415,19 +1186,19 @@ module wtt_unit_servo_tb
     // before the update. Not allowed before, allowed after: ignored.
     bound_start(c);
     ev_freq(0, 5 * entry);
-    spec_freq(c, 5 * entry);
+    expect_freq(c, 5 * entry);
     loads0 = loads_seen;
     ev_record_with_freq(-1000, 0);
-    spec_freq(c, 0);
+    expect_freq(c, 0);
     $display("servo: record ignored with an update in its cycle: load after %0d cycles",
              load_latency_last.size() > 0 ? load_latency_last[0] : -1);
     check_exact("record ignored, update of its cycle allowed", SERVO_STEP, 1'b0);
     if (loads_seen != loads0 + 1) error("bound: record with update: not only the update stepped");
     // Allowed before, not after: PHASE, held at -B, then the update's aid step
-    xI = xW;
-    void'(spec_phase(c, 100_000));
+    expected.enter_phase(cycle);
+    void'(expect_phase(c, 100_000));
     ev_record_with_freq(100_000, 5 * entry);
-    spec_aid(c, 5 * entry, -1);
+    expect_aid(c, 5 * entry, -1);
     // Both step: the update's aid step waits for the record's phase step
     if (load_latency_last.size() != 2) begin
       error($sformatf("bound: record and update of one cycle made %0d loads, expected 2",
@@ -1440,13 +1211,13 @@ module wtt_unit_servo_tb
 
     // at_bound falls outside PHASE: link loss with the flag set
     set_link(0, 1'b0);
-    xW = xI;
+    expected.enter_holdover(CAUSE_LINK);
     check_exact("HOLDOVER from PHASE at the bound", SERVO_HOLDOVER, 1'b0);
     ev_freq(0, 0);
     set_link(0, 1'b1);
     check_exact("HOLDOVER left to STEP", SERVO_STEP, 1'b0);
-    xI = xW;
-    held = spec_phase(c, 1000);
+    expected.enter_phase(cycle);
+    held = expect_phase(c, 1000);
     ev_record(1'b0, 1'b0, 1'b0, 1000);
     check_exact("PHASE entered again with the flag clear", SERVO_PHASE, 1'b0);
 
@@ -1551,7 +1322,7 @@ module wtt_unit_servo_tb
     if (acq_trace) begin
       $display("servo: S %0d record %0d: %s offset %.1f ps y %0d at_bound %0b word %05h", sync_log2,
                acq_records, model.state.name(), real'(acq_last_offset) / 65.536, plant_freq(),
-               model.at_bound(), dac_word);
+               model.at_bound, dac_word);
     end
   endtask
 
@@ -1656,12 +1427,12 @@ module wtt_unit_servo_tb
         y = plant_freq();
         if (wtt_ref_servo::magnitude(y) > y_max_phase) y_max_phase = wtt_ref_servo::magnitude(y);
       end
-      if (model.at_bound()) begin
+      if (model.at_bound) begin
         aid_steps++;
         episode++;
         if (episode > AidSettle) begin
           aid_settled++;
-          aid_sum = aid_sum + real'(model.bound_neg ? plant_freq() : -plant_freq());
+          aid_sum = aid_sum + real'(model.bound_positive ? -plant_freq() : plant_freq());
         end
       end else begin
         episode = 0;
@@ -1871,8 +1642,8 @@ module wtt_unit_servo_tb
     $write("\n");
     $write("servo: bound rules taken:");
     for (int i = 0; i < COVB_COUNT; i++) begin
-      $write(" %s=%0d", covb_name(i), model.covb[i]);
-      if (model.covb[i] == 0) begin
+      $write(" %s=%0d", covb_name(i), covb[i]);
+      if (covb[i] == 0) begin
         $display("\nservo: bound rule not exercised: %s", covb_name(i));
         missing++;
       end
