@@ -240,13 +240,15 @@ cycles.
 2.4 Servo and Loop Models
 -------------------------
 
-The servo's transaction-level reference model (``wtt_ref_servo_pkg``)
-gives the expected behaviour in the servo unit bench, which compares the
-unit with it after every input change and counts the rules the model
-takes. In the two-node bench the loop tests check the servo through its
-registers and outputs, and each writes an exchange log (CSV) with the
-record, the true offset, the frequency error, the DAC word and the servo
-state of every update.
+The servo's transaction-level reference model (``wtt_ref_servo_pkg``) gives
+the expected behaviour in the servo unit bench, which compares the unit
+with it after every input change and counts the rules the model takes. The
+bench's directed sequence for the bound, the aid and the entry also steps a
+second instance of the model one loop rule at a time and compares the
+unit's integrator and output at their full 36 bits with it. In the two-node
+bench the loop tests check the servo through its registers and outputs, and
+each writes an exchange log (CSV) with the record, the true offset, the
+frequency error, the DAC word and the servo state of every update.
 
 The loop model in ``dv/loop`` is a NumPy and SciPy floating-point model of
 the servo on the VCXO. ``check_loop.py`` reads an exchange log and checks
@@ -892,11 +894,6 @@ nanoseconds at S = 2^14 (Interface Specification, section 13.10).
 A frequency error left at entry that moves the offset outward can carry an
 entry just below STEP_THRESH past it, so the servo steps once in PHASE (40
 of 960 runs of the loop model at S = 2^14).
-
-The servo unit bench extends the reference model with its own copy of the
-rules for the bound, the aid, the entry and the recovery step, which the
-reference model now holds as well, so the two copies must be kept equal
-until the bench uses the reference model's rules.
 
 ``rtl/wtt_servo.sv`` holds about 700 lines of logic with its declarations,
 above the split guide of about 600 lines.
