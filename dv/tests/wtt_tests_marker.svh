@@ -956,7 +956,7 @@
       req = mk_inst(1, i);
       if (req.kind != KIND_DELAY_REQ || req.tx_fs < from_fs || req.rx_fs < 0) continue;
 
-      // Its SYNC, and the last SYNC sent edits0 it arrived
+      // Its SYNC, and the last SYNC sent before it arrived
       sync.seq16 = 16'hFFFF;
       last_sent = 16'hFFFF;
       for (int j = mk_ninst(0) - 1; j >= 0; j--) begin
