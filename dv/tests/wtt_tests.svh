@@ -512,17 +512,40 @@ endtask
 
 task automatic test_master_reset_midexchange();
   /*verilator no_inline_task*/
+  int unsigned c0[NumCounts];
+  int unsigned c1[NumCounts];
+  logic [15:0] cut_seq;
+  int unsigned recs_before;
   watchdog_cycles = 3_000_000;
   bring_up(0, 2_000_000_000, 2_000_000_000);
   wait_phase_valid(0, 400_000);
   wait_truth(2, 400_000);
+  read_counts(1'b1, 0, c0);
   wait_marker(1, 6, 40_000);
+  cut_seq = lk_stat(1, 9) % 65536;
+  recs_before = recs_seen;
   u_m.rst_n = 1'b0;
   wait_cycles(40);
   u_m.rst_n = 1'b1;
   repeat (40) @(posedge u_m.pclk);
   configure_node(1'b0, 0);
   wait_link(0, 100_000);
+
+  // The cut exchange gets no DELAY_RESP, so its entry times out. The master
+  // sends its first SYNC only 2 x XCHG_TIMEOUT after the reset, so nothing can
+  // be published in between.
+  wait_cycles(longint'(xchg_timeout_cycles) + 20_000);
+  read_counts(1'b1, 0, c1);
+  $display("DELAY_REQ %0d cut by the master reset: timeout +%0d, freed +%0d, records +%0d",
+           cut_seq, c1[CountTimeout] - c0[CountTimeout], c1[CountFreed] - c0[CountFreed],
+           recs_seen - recs_before);
+  if (c1[CountTimeout] - c0[CountTimeout] != 1) begin
+    fail($sformatf("slave timeout rose by %0d, expected 1", c1[CountTimeout] - c0[CountTimeout]));
+  end
+  if (c1[CountLinkDown] != c0[CountLinkDown]) fail("the master reset took the slave link down");
+  if (recs_seen != recs_before || seq_published(cut_seq)) begin
+    fail($sformatf("the exchange %0d cut by the master reset was published", cut_seq));
+  end
   wait_truth(4, 600_000);
 endtask
 
