@@ -139,11 +139,11 @@ at N = 2^14 in make regress. A case marked "not covered" has no test yet.
 |              | FREQ_LOCK low for good.                    |          | after the unlock run.                  |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | SR-4 Marker  | A bit error can turn a data word into a    | Medium   | A marker is accepted only when its own | marker_bit_error (sequence       |
-| acceptance   | marker or shift the word boundary, and a   |          | characters and the next word's K28.5   | number changed, code error only  |
-|              | timing event launched at the K28.5 alone   |          | arrive without code error, and the PCS | on the next K28.5) and           |
-|              | then timestamps a false marker with a      |          | code error flag includes disparity     | code_errors.                     |
-|              | valid sequence number.                     |          | errors. The event still leaves exactly |                                  |
-|              |                                            |          | six rx cycles after the K28.5 edge, so |                                  |
+| acceptance   | marker or shift the word boundary, and a   |          | characters and the next word's K28.5   | number changed, with the check   |
+|              | timing event launched at the K28.5 alone   |          | arrive without code error, and the PCS | left as sent, and with a check   |
+|              | then timestamps a false marker with a      |          | code error flag includes disparity     | matching the new number, which   |
+|              | valid sequence number.                     |          | errors. The event still leaves exactly | only the code error on the next  |
+|              |                                            |          | six rx cycles after the K28.5 edge, so | K28.5 refuses) and code_errors.  |
 |              |                                            |          | latency stays constant.                |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
 | SR-5         | Under the DR-5 exit rule a HOLDOVER caused | Medium   | A HOLDOVER entered by missed exchanges | holdover_relink (missed          |

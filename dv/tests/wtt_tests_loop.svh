@@ -1146,6 +1146,7 @@
 
   bit                        sys_mbe_arm;
   bit                        sys_mbe_done;
+  bit                        sys_mbe_check_valid;
   logic [15:0]               sys_mbe_seq;
   logic [15:0]               sys_mbe_seq_new;
   logic [NumPorts-1:0][15:0] sys_mbe_data;
@@ -1154,11 +1155,14 @@
   initial begin
     sys_mbe_arm = 1'b0;
     sys_mbe_done = 1'b0;
+    sys_mbe_check_valid = 1'b0;
   end
 
   // Master receive of port 0: find a DELAY_REQ, flip bit 7 of its number
   // (byte 1) with no code error there, and flag the code error only on the
-  // next word's K28.5. The check character (byte 2) is left as sent.
+  // next word's K28.5. The check character (byte 2) is left as sent, or with
+  // sys_mbe_check_valid set is changed to match the new number, so that only
+  // the rule on the next word can refuse the marker.
   initial begin
     forever begin
       @(posedge rx_clk_m[0]);
@@ -1170,7 +1174,7 @@
         sys_mbe_seq = {8'h00, pcs_rx_data_m[0][7:0]};
         sys_mbe_seq_new = sys_mbe_seq ^ 16'h0080;
         sys_mbe_data = pcs_rx_data_m;
-        sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h0080;
+        sys_mbe_data[0] = sys_mbe_data[0] ^ (sys_mbe_check_valid ? 16'h8080 : 16'h0080);
         force pcs_rx_data_m = sys_mbe_data;
         @(negedge rx_clk_m[0]);
         #1;
@@ -1198,11 +1202,17 @@
           #1;
           release pcs_rx_data_m;
           #1;
+          if (sys_mbe_check_valid) begin
+            sys_mbe_data = pcs_rx_data_m;
+            sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h0080;
+            force pcs_rx_data_m = sys_mbe_data;
+          end
           sys_mbe_err = pcs_rx_code_err_m;
           sys_mbe_err[0] = 2'b10;
           force pcs_rx_code_err_m = sys_mbe_err;
           @(negedge rx_clk_m[0]);
           #1;
+          release pcs_rx_data_m;
           release pcs_rx_code_err_m;
           sys_mbe_arm = 1'b0;
           sys_mbe_done = 1'b1;
@@ -1221,15 +1231,19 @@
     logic [31:0] refused1;
     longint      start;
     logic [15:0] seq16;
+    string       check_text;
     watchdog_cycles = 3_000_000;
     xchg_timeout_cycles = 32'd40_000;
     bring_up(0, 2_000_000_000, 2_000_000_000);
     wait_phase_valid(0, 400_000);
     wait_truth(2, 400_000);
-    for (int attempt = 0; attempt < 3; attempt++) begin
+    // Three markers refused by their check, then three with a valid check
+    // that only the code error on the next word's K28.5 refuses
+    for (int attempt = 0; attempt < 6; attempt++) begin
       read_counts(1'b1, 0, cs0);
       read_counts(1'b0, 0, cm0);
       u_m.u_apb.read_count(0, 12, refused0);
+      sys_mbe_check_valid = (attempt >= 3);
       sys_mbe_done = 1'b0;
       sys_mbe_arm = 1'b1;
       start = u_m.cycles;
@@ -1242,8 +1256,10 @@
       // The full number of the damaged exchange is that of the last SYNC sent
       // with the same low bits
       seq16 = ref_resp_seq(16'(g_link[0].u_ms.last_sync16), sys_mbe_seq[7:0]);
-      $display("DELAY_REQ %0d received with number %0d, code error on the next K28.5", seq16,
-               sys_mbe_seq_new);
+      if (sys_mbe_check_valid) check_text = "matching it";
+      else check_text = "as sent";
+      $display("DELAY_REQ %0d received with number %0d, check %s, code error on the next K28.5",
+               seq16, sys_mbe_seq_new, check_text);
 
       // The marker's own characters carry no code error, so the damaged
       // K28.5 behind it refuses it (marker_refused) and counts no code_error,
