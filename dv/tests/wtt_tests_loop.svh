@@ -983,7 +983,7 @@
     u_s.u_vcxo.start_ppm = 20.4 * sign;
     sys_wait(0, 3 * SysCyclesPerMs, got);
     if (!got) fail("residual 0.4 ppm on the rail: no FREQ_LOCK");
-    else if (!sys_rail_at_freq_lock) $display("note: word left the rail before FREQ_LOCK");
+    else if (!sys_rail_at_freq_lock) fail("word off the rail at FREQ_LOCK, so no lock on the rail");
     else $display("FREQ_LOCK with the word on the rail");
     u_s.u_apb.rd(RegIntegrator, integ);
     if (high ? (integ[31:12] < 20'hFFFFE) : (integ[31:12] > 20'h1)) begin
