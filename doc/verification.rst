@@ -354,7 +354,7 @@ Test                        Plusarg                 Full run in ``dv/tests.list`
                                                     plusarg it goes on past the wrap with the
                                                     checks of ``marker_seq_wrap``, so one run
                                                     stands for both
-``latency_resets``          ``+RESETS=4``           10 resets
+``latency_resets``          ``+RESETS=4``           50 resets
 ``steady_state``            ``+SS_EXCHANGES=50``    200 exchanges
 ==========================  ======================  ==============================================
 

@@ -164,7 +164,10 @@ task automatic test_latency_resets();
   real         err_min  [2];
   real         err_max  [2];
   bit          seen_slip[2] [20];
+  int unsigned last_slip[2];
+  int unsigned moved    [2];
   int unsigned slips;
+  int unsigned per_direction;
   if (!$value$plusargs("RESETS=%d", resets)) resets = 50;
   watchdog_cycles = 400_000 + longint'(resets) * 150_000;
   quiet_clocks();
@@ -176,13 +179,22 @@ task automatic test_latency_resets();
   for (int d = 0; d < 2; d++) begin
     err_min[d] = 1.0e9;
     err_max[d] = -1.0e9;
+    moved[d] = 0;
     for (int b = 0; b < 20; b++) seen_slip[d][b] = 1'b0;
   end
+  last_slip[0] = truth_slip_s[$];
+  last_slip[1] = truth_slip_m[$];
   for (int i = 0; i < resets; i++) begin
     int unsigned dir;
     int unsigned slip;
+    int unsigned drawn;
     real         err;
     dir = i % 2;
+
+    // Each reset lands on a random bitslip other than the one before it in
+    // its direction, because a reset that relocks on the same bitslip shows
+    // nothing of the bitslip correction
+    drawn = (last_slip[dir] + 1 + $urandom % 19) % 20;
     fork
       begin
         if (dir == 0) u_s.rx_rst_n[0] = 1'b0;
@@ -191,7 +203,7 @@ task automatic test_latency_resets();
         if (dir == 0) u_s.rx_rst_n[0] = 1'b1;
         else u_m.rx_rst_n[0] = 1'b1;
       end
-      lk_realign(dir, 30);
+      lk_realign(dir, 30, int'(drawn));
     join
     wait_link(0, 100_000);
     wait_phase_valid(0, 200_000);
@@ -200,15 +212,22 @@ task automatic test_latency_resets();
     if (err < err_min[dir]) err_min[dir] = err;
     if (err > err_max[dir]) err_max[dir] = err;
     slip = (dir == 0) ? truth_slip_s[$] : truth_slip_m[$];
+    if (slip != drawn) begin
+      fail($sformatf("reset %0d: the record's marker arrived on bitslip %0d, not on the new %0d",
+                     i, slip, drawn));
+    end
+    if (slip != last_slip[dir]) moved[dir]++;
+    last_slip[dir] = slip;
     seen_slip[dir][slip] = 1'b1;
     $display("reset %0d on the %s rx: bitslip %0d, arrival error %.2f ps", i,
              (dir == 0) ? "slave" : "master", slip, err);
   end
   for (int d = 0; d < 2; d++) begin
+    per_direction = (resets + 1 - d) / 2;
     slips = 0;
     for (int b = 0; b < 20; b++) slips += seen_slip[d][b];
     $display("direction %0d: arrival error %.2f to %.2f ps over %0d resets, %0d bitslips", d,
-             err_min[d], err_max[d], resets / 2, slips);
+             err_min[d], err_max[d], per_direction, slips);
     if (err_max[d] - err_min[d] > tol_arrival_ps) begin
       fail($sformatf(
            "direction %0d: marker latency varies by %.2f ps across resets",
@@ -216,8 +235,9 @@ task automatic test_latency_resets();
            err_max[d] - err_min[d]
            ));
     end
-    if (slips < resets / 6) begin
-      fail($sformatf("direction %0d: only %0d bitslips covered", d, slips));
+    if (moved[d] != per_direction) begin
+      fail($sformatf("direction %0d: %0d of %0d resets landed on a new bitslip", d, moved[d],
+                     per_direction));
     end
   end
 endtask
