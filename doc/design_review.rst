@@ -77,9 +77,9 @@ at N = 2^14 in make regress. A case marked "not covered" has no test yet.
 |              | HOLDOVER and could leave it only by a      |          |                                        | xchg_role_loss_mid_exchange.     |
 |              | relink, which never comes.                 |          |                                        |                                  |
 +--------------+--------------------------------------------+----------+----------------------------------------+----------------------------------+
-| DR-6         | The master's time is set forward by 1.7e9  | High     | In PHASE a programmed run of exchanges | master_step_relock.              |
-|              | s while downstream slaves are in PHASE.    |          | above the step threshold causes a step |                                  |
-|              | Later exchanges are valid with a huge      |          | and clears PHASE_LOCK. An offset       |                                  |
+| DR-6         | The master's time is set forward by 1.7e9  | High     | In PHASE a programmed run of exchanges | master_step_relock, with a step  |
+|              | s while downstream slaves are in PHASE.    |          | above the step threshold causes a step | of 1 s and one of 1.7e9 s, whose |
+|              | Later exchanges are valid with a huge      |          | and clears PHASE_LOCK. An offset       | offset is wide.                  |
 |              | offset, but a slave stepped only before    |          | outside 64 bits is kept as seconds and |                                  |
 |              | PHASE, so its phase loop stays on the      |          | subsecond, so a step of any size is    |                                  |
 |              | rail.                                      |          | possible.                              |                                  |

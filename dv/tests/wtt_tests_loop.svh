@@ -884,7 +884,7 @@
   endtask
 
   // ===========================================================================
-  // master_step_relock: the master steps 1 s under a locked slave (DR-6)
+  // master_step_relock: the master steps under a locked slave (DR-6)
   // ===========================================================================
 
   task automatic test_master_step_relock();
@@ -895,6 +895,8 @@
     int unsigned falls_p;
     int unsigned steps;
     logic [31:0] runs;
+    longint      step_sec;
+    if (!$value$plusargs("STEP_SEC=%d", step_sec)) step_sec = 1;
     watchdog_cycles = 30 * SysCyclesPerMs;
     sys_csv_open();
     sys_loop_up(0, -6.0, 1'b1);
@@ -907,7 +909,7 @@
     sys_large_recs = 0;
     sys_hold_moves = 0;
     sys_watch_hold = 1'b1;
-    u_m.u_apb.tt_step(1, 0, 1'b0);
+    u_m.u_apb.tt_step(step_sec, 0, 1'b0);
     while (sys_slave_steps == steps && u_s.cycles < watchdog_cycles) @(posedge clk_s);
     $display("slave stepped after %0d large records (step_run %0d)", sys_large_recs, runs[31:24]);
     if (sys_large_recs != int'(runs[31:24])) begin
