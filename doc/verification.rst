@@ -645,11 +645,13 @@ loop-model sweep runs 960 starts per S, from five start errors, fifteen
 forced entry offsets from -STEP_THRESH to +STEP_THRESH and natural entries,
 with twelve noise draws each.
 
-The latency figure is the marker arrival less the true arrival over ten
-receive resets, five per direction, which covered 4 and 5 different
-bitslips. The marker protection figures were taken on commit 0153b08. In
-``marker_header_as_sync`` one of the 48 changed headers has a valid check,
-and it is refused by its info word.
+The latency figure is the marker arrival less the true arrival over 50
+receive resets, 25 per direction, each on a bitslip other than the one
+before it, taken with the test of commit 0ef7d1a. They covered 14 bitslips
+at the slave, with errors of -1.56 to -0.09 ps, and 15 at the master, with
+errors of -1.07 to +0.39 ps. The marker protection figures were taken on
+commit 0153b08. In ``marker_header_as_sync`` one of the 48 changed headers
+has a valid check, and it is refused by its info word.
 
 10.2 Suite, Coverage and Mutants
 --------------------------------
