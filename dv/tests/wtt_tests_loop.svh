@@ -902,7 +902,7 @@
   endtask
 
   // ===========================================================================
-  // master_step_relock: the master steps 1 s under a locked slave (DR-6)
+  // master_step_relock: the master steps under a locked slave (DR-6)
   // ===========================================================================
 
   // Master one second ahead: step after step_run large records, then relock
@@ -912,6 +912,8 @@
     int unsigned falls_p;
     int unsigned steps;
     logic [31:0] runs;
+    longint      step_sec;
+    if (!$value$plusargs("STEP_SEC=%d", step_sec)) step_sec = 1;
     u_s.u_apb.rd(RegRuns, runs);
     falls_f = sys_freq_lock_falls;
     falls_p = sys_phase_lock_falls;
@@ -919,7 +921,7 @@
     sys_large_recs = 0;
     sys_hold_moves = 0;
     sys_watch_hold = 1'b1;
-    u_m.u_apb.tt_step(1, 0, 1'b0);
+    u_m.u_apb.tt_step(step_sec, 0, 1'b0);
     while (sys_slave_steps == steps && u_s.cycles < watchdog_cycles) @(posedge clk_s);
     $display("slave stepped after %0d large records (step_run %0d)", sys_large_recs, runs[31:24]);
     if (sys_large_recs != int'(runs[31:24])) begin
@@ -1006,7 +1008,7 @@
     u_s.u_vcxo.start_ppm = 20.4 * sign;
     sys_wait(0, 3 * SysCyclesPerMs, got);
     if (!got) fail("residual 0.4 ppm on the rail: no FREQ_LOCK");
-    else if (!sys_rail_at_freq_lock) $display("note: word left the rail before FREQ_LOCK");
+    else if (!sys_rail_at_freq_lock) fail("word off the rail at FREQ_LOCK, so no lock on the rail");
     else $display("FREQ_LOCK with the word on the rail");
     u_s.u_apb.rd(RegIntegrator, integ);
     if (high ? (integ[31:12] < 20'hFFFFE) : (integ[31:12] > 20'h1)) begin
@@ -1214,6 +1216,7 @@
 
   bit                        sys_mbe_arm;
   bit                        sys_mbe_done;
+  bit                        sys_mbe_check_valid;
   logic [15:0]               sys_mbe_seq;
   logic [15:0]               sys_mbe_seq_new;
   logic [NumPorts-1:0][15:0] sys_mbe_data;
@@ -1222,11 +1225,14 @@
   initial begin
     sys_mbe_arm = 1'b0;
     sys_mbe_done = 1'b0;
+    sys_mbe_check_valid = 1'b0;
   end
 
   // Master receive of port 0: find a DELAY_REQ, flip bit 7 of its number
   // (byte 1) with no code error there, and flag the code error only on the
-  // next word's K28.5. The check character (byte 2) is left as sent.
+  // next word's K28.5. The check character (byte 2) is left as sent, or with
+  // sys_mbe_check_valid set is changed to match the new number, so that only
+  // the rule on the next word can refuse the marker.
   initial begin
     forever begin
       @(posedge rx_clk_m[0]);
@@ -1238,7 +1244,7 @@
         sys_mbe_seq = {8'h00, pcs_rx_data_m[0][7:0]};
         sys_mbe_seq_new = sys_mbe_seq ^ 16'h0080;
         sys_mbe_data = pcs_rx_data_m;
-        sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h0080;
+        sys_mbe_data[0] = sys_mbe_data[0] ^ (sys_mbe_check_valid ? 16'h8080 : 16'h0080);
         force pcs_rx_data_m = sys_mbe_data;
         @(negedge rx_clk_m[0]);
         #1;
@@ -1266,11 +1272,17 @@
           #1;
           release pcs_rx_data_m;
           #1;
+          if (sys_mbe_check_valid) begin
+            sys_mbe_data = pcs_rx_data_m;
+            sys_mbe_data[0] = sys_mbe_data[0] ^ 16'h0080;
+            force pcs_rx_data_m = sys_mbe_data;
+          end
           sys_mbe_err = pcs_rx_code_err_m;
           sys_mbe_err[0] = 2'b10;
           force pcs_rx_code_err_m = sys_mbe_err;
           @(negedge rx_clk_m[0]);
           #1;
+          release pcs_rx_data_m;
           release pcs_rx_code_err_m;
           sys_mbe_arm = 1'b0;
           sys_mbe_done = 1'b1;
@@ -1289,15 +1301,19 @@
     logic [31:0] refused1;
     longint      start;
     logic [15:0] seq16;
+    string       check_text;
     watchdog_cycles = 3_000_000;
     xchg_timeout_cycles = 32'd40_000;
     bring_up(0, 2_000_000_000, 2_000_000_000);
     wait_phase_valid(0, 400_000);
     wait_truth(2, 400_000);
-    for (int attempt = 0; attempt < 3; attempt++) begin
+    // Three markers refused by their check, then three with a valid check
+    // that only the code error on the next word's K28.5 refuses
+    for (int attempt = 0; attempt < 6; attempt++) begin
       read_counts(1'b1, 0, cs0);
       read_counts(1'b0, 0, cm0);
       u_m.u_apb.read_count(0, 12, refused0);
+      sys_mbe_check_valid = (attempt >= 3);
       sys_mbe_done = 1'b0;
       sys_mbe_arm = 1'b1;
       start = u_m.cycles;
@@ -1310,8 +1326,10 @@
       // The full number of the damaged exchange is that of the last SYNC sent
       // with the same low bits
       seq16 = ref_resp_seq(16'(g_link[0].u_ms.last_sync16), sys_mbe_seq[7:0]);
-      $display("DELAY_REQ %0d received with number %0d, code error on the next K28.5", seq16,
-               sys_mbe_seq_new);
+      if (sys_mbe_check_valid) check_text = "matching it";
+      else check_text = "as sent";
+      $display("DELAY_REQ %0d received with number %0d, check %s, code error on the next K28.5",
+               seq16, sys_mbe_seq_new, check_text);
 
       // The marker's own characters carry no code error, so the damaged
       // K28.5 behind it refuses it (marker_refused) and counts no code_error,
