@@ -188,12 +188,15 @@
       longint      rec_b;
       longint      rec_n;
       do xg_next_sync(n, idx); while (n[1:0] == 2'd3 && errors == 0);
-      // Numbers ahead of n and new in every trial. Markers are matched on
-      // eight bits, so the low bytes stay clear of the live numbers and
-      // within 127 ahead of them.
-      b = n + 16'h0040 + 16'(t) * 16'h0010 + 16'(2'd3 - n[1:0]);
+      // New numbers in every trial. Markers are matched on eight bits, so
+      // the low bytes stay clear of the live numbers and within 127 ahead of
+      // them. The numbers themselves lie behind n, because the master
+      // extends a DELAY_REQ marker to a number at most 255 below its own
+      // SYNC count and the slave refuses a DELAY_RESP whose number differs
+      // from that of the FOLLOW_UP.
+      b = n - 16'h00C0 + 16'(t) * 16'h0010 + 16'(2'd3 - n[1:0]);
       slot_a = (n[1:0] == 2'd0) ? 1 : 0;
-      a = n + 16'h0040 + 16'(t) * 16'h0010 + 16'(2'(slot_a) - n[1:0]);
+      a = n - 16'h00C0 + 16'(t) * 16'h0010 + 16'(2'(slot_a) - n[1:0]);
       idx = xg_inject_exchange(idx, b);
       if (idx < 0 || xg_inject_exchange(idx, a) < 0) begin
         fail("no room for two exchanges before SYNC n");
