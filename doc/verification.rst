@@ -766,29 +766,33 @@ crossing's bounds took 1,554 s of wall time at the same load.
 ----------------
 
 The two-core figure comes from ``taskset -c 0,1 bash .ci/run`` on a clean
-clone of commit 9cbf066 with an empty HOME, with
-every other process of the machine moved to its other six cores, where two
-layout runs and up to fifteen simulations ran at the same time. The run
-therefore shared the memory system with a loaded machine, and it is not an
-idle two-core figure. ``unknown_seq`` joined ``dv/landing.list`` after that
-commit, which adds about 30 s of processor time. The following table lists
-the steps of the run, with their start and length in seconds.
+clone of commit 08ef899 with an empty HOME. Every other process of the
+machine was moved to its other six cores, where a layout run, the full
+regression and up to ten other simulations ran at a load average of 15 to
+20, so the run shared the memory system with a loaded machine. The 29
+entries of ``dv/landing.list`` used 3,406 processor seconds. The following
+table lists the steps of the run, with their start and length in seconds.
 
 ==============================  ==========  ==========  =======
 Step                            Start (s)   Length (s)  Result
 ==============================  ==========  ==========  =======
-Packages and tool checks        0           16          pass
-Lint                            16          15          pass
-Elaboration                     31          25          pass
-Formal proofs, in background    16          429         pass
-Bench build, N = 2^14           56          400         pass
-Bench build, N = 2^10           456         273         pass
-Tests at N = 2^14 (2 entries)   729         682         pass
-Unit benches (14 runs)          729         2,022       pass
-Tests at N = 2^10 (30 entries)  729         3,793       pass
-Loop check                      4,522       4           pass
-Whole run                       0           4,526       pass
+Packages and tool checks        0           10          pass
+Lint                            10          11          pass
+Elaboration                     21          21          pass
+Formal proofs, in background    10          479         pass
+Bench build, N = 2^14           42          379         pass
+Bench build, N = 2^10           421         240         pass
+Tests at N = 2^14 (2 entries)   661         429         pass
+Unit benches (14 runs)          661         1,555       pass
+Tests at N = 2^10 (27 entries)  661         2,137       pass
+Loop check                      2,798       2           pass
+Whole run                       0           2,800       pass
 ==============================  ==========  ==========  =======
+
+The unit benches' time is almost all the builds of the arithmetic and servo
+benches, whose 14 runs take about 110 processor seconds together. The
+longest landing entries are ``servo_one_lock`` (658 s), ``dac_saturation``
+(621 s) and ``marker_header_as_sync`` (515 s).
 
 10.5 Synthesis, Layout and Gate Level
 -------------------------------------
