@@ -1224,6 +1224,104 @@ module wtt_unit_servo_tb
     $display("servo: bound part done at cycle %0d, %0d errors", cycle, n_errors);
   endtask
 
+  // The phase term at the bound itself: abs(P0) = B is a normal phase step and
+  // B + 1 is held. PHASE_KP = 1 makes P0 = e, and PHASE_BOUND = 1 makes B = 2^16.
+  // This runs after the random events so that their draws stay as they were.
+  task automatic bound_edge();
+    wtt_servo_cfg_t c;
+    longint         b;
+
+    $display("servo: phase term at the bound at cycle %0d", cycle);
+    respond_refuse_pct = 0;
+    c = reset_cfg();
+    c.phase_kp = '{mant: 16'd1, shift: 5'd0};
+    c.phase_bound = 16'd1;
+    b = longint'(c.phase_bound) <<< 16;
+    bound_start(c);
+
+    expected.enter_phase(cycle);
+    if (expect_phase(c, -b)) error("bound: sequence error, P0 = +B held");
+    ev_record(1'b0, 1'b0, 1'b0, -b);
+    check_exact("entry at P0 = +B", SERVO_PHASE, 1'b0);
+
+    if (!expect_phase(c, -b - 1)) error("bound: sequence error, P0 = +B + 1 not held");
+    ev_record(1'b0, 1'b0, 1'b0, -b - 1);
+    check_exact("P0 = +B + 1 held", SERVO_PHASE, 1'b1);
+
+    if (expect_phase(c, b)) error("bound: sequence error, P0 = -B held");
+    ev_record(1'b0, 1'b0, 1'b0, b);
+    check_exact("P0 = -B after the bound", SERVO_PHASE, 1'b0);
+
+    if (!expect_phase(c, b + 1)) error("bound: sequence error, P0 = -B - 1 not held");
+    ev_record(1'b0, 1'b0, 1'b0, b + 1);
+    check_exact("P0 = -B - 1 held", SERVO_PHASE, 1'b1);
+  endtask
+
+  // Aid error at either clamp with FREQ_KI = 1, so that dI is the clamped
+  // error itself. At the reset gain both the clamped and the unclamped error
+  // saturate dI and the step ends on the rail either way.
+  task automatic aid_clamp_edge();
+    wtt_servo_cfg_t c;
+
+    $display("servo: aid error at the clamps at cycle %0d", cycle);
+    respond_refuse_pct = 0;
+    c = reset_cfg();
+    c.freq_ki = '{mant: 16'd1, shift: 5'd0};
+    bound_start(c);
+
+    // Upper clamp at +B
+    expected.enter_phase(cycle);
+    if (!expect_phase(c, -100_000)) error("bound: sequence error, entry not held at +B");
+    ev_record(1'b0, 1'b0, 1'b0, -100_000);
+    check_exact("entry held at +B, FREQ_KI = 1", SERVO_PHASE, 1'b1);
+    ev_freq(0, ErrorMax);
+    expect_aid(c, ErrorMax, 1);
+    check_exact("aid step clamped high, FREQ_KI = 1", SERVO_PHASE, 1'b1);
+
+    // Lower clamp at -B
+    if (!expect_phase(c, 100_000)) error("bound: sequence error, step not held at -B");
+    ev_record(1'b0, 1'b0, 1'b0, 100_000);
+    check_exact("held at -B, FREQ_KI = 1", SERVO_PHASE, 1'b1);
+    ev_freq(0, ErrorMin);
+    expect_aid(c, ErrorMin, -1);
+    check_exact("aid step clamped low, FREQ_KI = 1", SERVO_PHASE, 1'b1);
+  endtask
+
+  // Recovery steps with FREQ_KP set, where a proportional term would move W
+  // away from I. The first one also leaves the bound.
+  task automatic recovery_with_kp();
+    wtt_servo_cfg_t c;
+
+    $display("servo: recovery steps with FREQ_KP set at cycle %0d", cycle);
+    respond_refuse_pct = 0;
+    c = reset_cfg();
+    c.freq_kp = '{mant: 16'd1000, shift: 5'd0};
+    bound_start(c);
+
+    expected.enter_phase(cycle);
+    if (!expect_phase(c, -100_000)) error("bound: sequence error, entry not held at +B");
+    ev_record(1'b0, 1'b0, 1'b0, -100_000);
+    check_exact("entry held at +B, FREQ_KP set", SERVO_PHASE, 1'b1);
+
+    // Coarse record, then recovery steps of either sign
+    ev_record(1'b1, 1'b0, 1'b0, 64'sd100);
+    check_exact("coarse record in PHASE", SERVO_PHASE, 1'b1);
+    ev_freq(0, 300_000);
+    expected.cfg = c;
+    expected.recovery_step(32'sd300_000);
+    check_exact("recovery step at y = 300000", SERVO_PHASE, 1'b0);
+    ev_freq(0, -200_000);
+    expected.recovery_step(-32'sd200_000);
+    check_exact("recovery step at y = -200000", SERVO_PHASE, 1'b0);
+
+    // A valid record ends the recovery
+    void'(expect_phase(c, 1000));
+    ev_record(1'b0, 1'b0, 1'b0, 1000);
+    check_exact("phase step after the recovery", SERVO_PHASE, 1'b0);
+    ev_freq(0, 300_000);
+    check_exact("update after the recovery", SERVO_PHASE, 1'b0);
+  endtask
+
   // ===========================================================================
   // Random sequence
   // ===========================================================================
@@ -1621,6 +1719,9 @@ module wtt_unit_servo_tb
     directed_bound();
     bound_acquisitions();
     random_events(count);
+    bound_edge();
+    aid_clamp_edge();
+    recovery_with_kp();
 
     // Every rule must have been taken at least once
     missing = 0;
