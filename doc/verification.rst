@@ -245,10 +245,20 @@ the expected behaviour in the servo unit bench, which compares the unit
 with it after every input change and counts the rules the model takes. The
 bench's directed sequence for the bound, the aid and the entry also steps a
 second instance of the model one loop rule at a time and compares the
-unit's integrator and output at their full 36 bits with it. In the two-node
-bench the loop tests check the servo through its registers and outputs, and
-each writes an exchange log (CSV) with the record, the true offset, the
-frequency error, the DAC word and the servo state of every update.
+unit's integrator and output at their full 36 bits with it. Three directed
+sequences follow the random events and are checked the same way. The first
+takes phase steps at abs(P0) = B and B + 1 of either sign (PHASE_KP = 1 and
+PHASE_BOUND = 1). The second takes aid steps at the upper and the lower
+clamp of the aid error with FREQ_KI = 1, where the clamped and the
+unclamped error give different integrator changes. The third takes
+recovery steps of either sign after a coarse record in PHASE with FREQ_KP
+set, where a proportional term would move the output. They come after the
+random events, so a seed draws the same random events as before.
+
+In the two-node bench the loop tests check the servo through its registers
+and outputs, and each writes an exchange log (CSV) with the record, the
+true offset, the frequency error, the DAC word and the servo state of every
+update.
 
 The loop model in ``dv/loop`` is a NumPy and SciPy floating-point model of
 the servo on the VCXO. ``check_loop.py`` reads an exchange log and checks
@@ -284,8 +294,9 @@ Target           Unit                        Runs                               
                                              2^10, and +20 and -20 ppm and four     from the jitter
                                              phase points at N = 2^14
 ``unit-servo``   Servo                       Two seeds, each a directed sequence    ``wtt_ref_servo_pkg``, every
-                                             through the rules, then 3,000 random   rule of the model taken
-                                             events
+                                             through the rules, 3,000 random        rule of the model taken
+                                             events, then the edges of the bound,
+                                             the aid clamp and the recovery step
 ``unit-loop``    Loop model                  Self-test on generated logs            Planted faults must fail
 ===============  ==========================  =====================================  ==============================
 
@@ -750,6 +761,12 @@ checker assertion ``a_phase_term_bounded``, which seed 9 passes without the
 mutant. The bench can therefore see the fault, and only its two seeds miss
 it.
 
+The servo unit bench has since gained aid steps at both clamps with
+FREQ_KI = 1 and recovery steps with FREQ_KP set (section 2.4). Under M36
+or M40 these steps end at other values of I and W than the Interface
+Specification (section 13) gives. The two rows have not been run again on
+that bench.
+
 10.3 Formal Proofs
 ------------------
 
@@ -943,10 +960,10 @@ rx_clk at a third of its rate, which lies outside the clock table, and its
 depth-46 counterexample was not reproduced (a bounded run passed depth 42
 and was stopped). The drop branch of M02 cannot change what is resent.
 
-M36 and M40 survive ``unit-servo`` (section 10.2) and are not waived, so
-``make mutants`` fails on them until the servo unit bench takes an aid step
-with a clamped error at a FREQ_KI below 32, and a recovery step with a
-nonzero FREQ_KP.
+M36 and M40 survive ``unit-servo`` (section 10.2) and are not waived. The
+servo unit bench now takes an aid step with a clamped error at FREQ_KI = 1
+and recovery steps with a nonzero FREQ_KP, but the two rows have not been
+run on it, so they still count as survivors.
 
 M27 is proved equivalent on the master with the registered role of the
 exchange engine (``formal/wtt_xchg_master_env.sv``), because the proof on the
