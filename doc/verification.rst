@@ -901,6 +901,10 @@ extends to, with the same low byte. Each passed alone at its seed of
 ``dv/tests.list``: ``unknown_seq``, ``xchg_late_delay_resp`` and
 ``xchg_event_crossing_busy`` on the exchange RTL of this release before the
 servo was merged, and the other four on the merged RTL.
+``xchg_ready_order`` failed the same way, with exchanges a and b numbered
+61 to 99 ahead of SYNC n. It now injects them 157 to 195 behind n with the
+same low bytes and passes on the merged RTL at its seed and at seeds 11
+and 2027, while a copy that expects the records in slot order fails.
 
 11.4 Link and Protocol Limits
 -----------------------------
