@@ -154,7 +154,8 @@ module wtt_unit_servo_tb
   string                      history     [$];
 
   // Latency of each dac_load after the record or update that caused it
-  // (section 13.8: at most 40 cycles), for events met by an idle servo
+  // (Interface Specification, section 13.8: at most 40 cycles), for events
+  // met by an idle servo
   localparam longint LoadLatencyMax = 40;
   longint                     cause_cycle;
   bit                         cause_open;
@@ -885,7 +886,7 @@ module wtt_unit_servo_tb
 
     // Unlock run counted in STEP across a record. The record is ignored: an
     // unlock run keeps abs(y) above ENTRY_THRESH, so it can no longer carry
-    // into PHASE by a direct entry (section 13.3).
+    // into PHASE by a direct entry (Interface Specification, section 13.3).
     guard = 0;
     while (model.state != SERVO_STEP && guard < 60) begin
       natural_freq();
@@ -955,7 +956,7 @@ module wtt_unit_servo_tb
     n_checks++;
     if (longint'(u_dut.integ_q) != expected.integ || longint'(u_dut.out_q) != expected.word) begin
       error($sformatf(
-            "bound: %s: I %0d W %0d, section 13 gives I %0d W %0d",
+            "bound: %s: I %0d W %0d, the Interface Specification gives I %0d W %0d",
             where,
             longint'(u_dut.integ_q),
             longint'(u_dut.out_q),
@@ -965,7 +966,7 @@ module wtt_unit_servo_tb
     end
     if (status.state != want_state || status.at_bound != want_bound) begin
       error($sformatf(
-            "bound: %s: state %s at_bound %0b, section 13 gives %s %0b",
+            "bound: %s: state %s at_bound %0b, the Interface Specification gives %s %0b",
             where,
             status.state.name(),
             status.at_bound,
@@ -982,8 +983,9 @@ module wtt_unit_servo_tb
   // No loop step and no step request since the counts given
   task automatic check_quiet(string where, int unsigned loads0, int unsigned steps0);
     if (loads_seen != loads0 || steps_seen != steps0) begin
-      error($sformatf("bound: %s: %0d loads and %0d step requests, section 13 gives none", where,
-                      loads_seen - loads0, steps_seen - steps0));
+      error($sformatf(
+            "bound: %s: %0d loads and %0d step requests, the Interface Specification gives none",
+            where, loads_seen - loads0, steps_seen - steps0));
     end
   endtask
 
