@@ -701,17 +701,27 @@ has a valid check, and it is refused by its info word.
 10.2 Suite, Coverage and Mutants
 --------------------------------
 
-The suite and coverage figures come from the ``make coverage`` step of the CI
-run of commit 05b35a8. Its eight failures are
-``xchg_same_cycle_stamp_followup`` and seven exchange tests that have failed
-since markers carry 8-bit numbers (section 11.3). Four of the seven pass
-alone since their stimuli were corrected, and the other three are listed in
-``dv/known_issues.list`` together with ``xchg_same_cycle_stamp_followup``.
-The coverage figures follow the definitions of section 5, and the cover
-points are those of the test plan. The mutant figure comes from the same CI
-run and counts 32 rows, of which two are gone (section 6.1).
+The suite, coverage and mutant figures come from ``make regress`` on commit
+08ef899, whose RTL is the release RTL, with five jobs on a machine shared
+with a layout run, the two-core CI run and other simulations. Its coverage
+step ran the 69 entries of ``dv/tests.list`` at N = 2^10 and the unit benches
+on the coverage builds in 2,986 s. 67 entries passed.
+``xchg_same_cycle_stamp_followup`` failed as listed (section 11.3), and
+``xchg_ready_order`` failed because its stimulus numbered two exchanges
+ahead of the master's SYNC count (section 11.3). Its stimulus was corrected
+after the run, and it passed alone at seeds 73, 11 and 2027. Line coverage
+was 98.0 % (3,261 of 3,328 lines), branch coverage 97.5 % (5,387 of 5,523),
+and all 12 cover points of the test plan were hit. Its 11 entries at N = 2^14, ``lock_full_ratio`` among them, passed on the
+bench at the full ratio in 1,710 s. The mutant step ran rows M01 to M32
+of that commit in 2,143 s: 24 killed, 3 proved equivalent, none survived,
+M01 and M02 waived (section 6.3), M15 and M22 gone (section 6.1), and M06
+not run, because its test ``xchg_ready_order`` failed without a mutant. M06
+was killed in 9 s on commit e348442, where that test's stimulus is
+corrected. The loop check passed on every exchange log of the run except
+those of ``master_step_bound`` seeds 93 to 95 (section 11.7). The whole
+regression took 6,845 s.
 
-M33 to M44 were added after that run and ran alone with ``mutants.py run
+M33 to M44 were added after commit 08ef899 and ran alone with ``mutants.py run
 --only`` on commit bce9ed5, whose RTL is the release RTL. The slave rows ran
 on the schema bench, whose build took 307 s, and their two tests passed with
 ``+MUTANT=0`` in 32 s and 579 s. The unit rows ran on copies of their own,
@@ -725,11 +735,11 @@ Row    Line                    Fault                                            
 M33    wtt_servo.sv:240        Entry allowed at abs(FREQ_ERROR) = ENTRY_THRESH     ``unit-servo``          killed    381
 M34    wtt_servo.sv:429        Large record steps STEP without an allowed entry    ``unit-servo``          killed    383
 M35    wtt_servo.sv:266        Sign of h x BOUND_FREQ in the aid error reversed    ``unit-servo``          killed    376
-M36    wtt_servo.sv:279        Upper aid clamp only with bits 32 and 31 both set   ``unit-servo``          survived  810
+M36    wtt_servo.sv:279        Upper aid clamp only with bits 32 and 31 both set   ``unit-servo``          killed    1111
 M37    wtt_servo_calc.sv:175   Bound compare reversed                              ``unit-servo``          killed    362
 M38    wtt_servo_calc.sv:195   Held step keeps P0, as the flag is read early       ``unit-servo``          killed    648
 M39    wtt_servo.sv:805        Bound flag cleared by aid steps, kept by recovery   ``unit-servo``          killed    634
-M40    wtt_servo.sv:355        Recovery step with FREQ_KP as well as FREQ_KI       ``unit-servo``          survived  1162
+M40    wtt_servo.sv:355        Recovery step with FREQ_KP as well as FREQ_KI       ``unit-servo``          killed    1109
 M41    wtt_servo.sv:458        Recovery and aid steps only with both flags set     ``unit-servo``          killed    724
 M42    wtt_xchg_slave.sv:235   Message numbers compared on their low byte          ``unknown_seq``         killed    19
 M43    wtt_xchg_slave.sv:397   High byte of DELAY_RESP unchecked after FOLLOW_UP   ``unknown_seq``         killed    16
@@ -742,32 +752,15 @@ before their tests reached their own checks. M33 and M38 were stopped by
 servo checker assertions, and the other killed servo rows by the unit
 bench's comparison with its model.
 
-M36 survives because ``unit-servo`` takes the aid clamp only in its two
-directed steps, which use the reset FREQ_KI. At that gain any error above
-about 3.1 x 10^8 already saturates dI at 2^36, so the clamped and the
-unclamped error give the same I and W. In the directed step
-(y = 2^31 - 1, h = +1, BOUND_FREQ = 429,497) the Interface Specification
-(section 13) gives an error of 2^31 - 1, and the mutant uses
-2^31 + 429,496 and ends on the upper rail with the same word. A step with
-FREQ_KI below 32 (mantissa over 2^shift) would show the clamp. M36 also
-passed seeds 6 and 7 at 3,000 events, where the clamp was again taken only
-in the directed steps.
-
-M40 survives the two seeds of ``unit-servo``. The Interface Specification
-(section 13) gives P = 0 for a recovery step, and the mutant adds
-mul(FREQ_KP, y). FREQ_KP is zero in the reset configuration of the unit
-bench and in four of the six choices of its random configurations, and the
-bench takes only 21 and 9 recovery steps in the two seeds, none of which
-changed the word. Seeds 6 to 8 also passed, and seed 9 stopped on the
-checker assertion ``a_phase_term_bounded``, which seed 9 passes without the
-mutant. The bench can therefore see the fault, and only its two seeds miss
-it.
-
-The servo unit bench has since gained aid steps at both clamps with
-FREQ_KI = 1 and recovery steps with FREQ_KP set (section 2.4). Under M36
-or M40 these steps end at other values of I and W than the Interface
-Specification (section 13) gives. The two rows have not been run again on
-that bench.
+M36 and M40 survived the first runs, on the unit bench of commit bce9ed5.
+That bench took the aid clamp only at the reset FREQ_KI, where any error
+above about 3.1 x 10^8 already saturates dI at 2^36, so the clamped error
+(2^31 - 1 in the Interface Specification, section 13) and the mutant's
+2^31 + 429,496 gave the same I and W. Its recovery steps ran with FREQ_KP
+zero in the reset configuration and in four of the six random choices. The
+bench has since gained aid steps at both clamps with FREQ_KI = 1 and
+recovery steps with FREQ_KP set (section 2.4), and both rows were killed on
+it (commit d78ac07). Their times in the table are those of these runs.
 
 10.3 Formal Proofs
 ------------------
@@ -782,72 +775,88 @@ crossing's bounds took 1,554 s of wall time at the same load.
 10.4 CI Run Time
 ----------------
 
-The two-core figure comes from ``taskset -c 0,1 bash .ci/run`` on a clean
-clone of commit 08ef899 with an empty HOME. Every other process of the
-machine was moved to its other six cores, where a layout run, the full
-regression and up to ten other simulations ran at a load average of 15 to
-20, so the run shared the memory system with a loaded machine. The 29
-entries of ``dv/landing.list`` used 3,406 processor seconds. The following
-table lists the steps of the run, with their start and length in seconds.
+The two-core figures come from ``taskset -c 0,1 bash .ci/run`` on clean
+clones with an empty HOME. Every other process of the machine was moved to
+its other six cores, where a layout run, the full regression and other
+simulations ran at a load average of 15 to 20, so each run shared the memory
+system with a loaded machine. The run of commit 56b9a3f, with the 31 entries
+of the current ``dv/landing.list`` (3,880 processor seconds), passed in
+2,944 s. The run of commit 08ef899, before ``master_freq_change`` and
+``lock_long_interval`` joined the list, passed in 2,800 s with 29 entries
+(3,406 processor seconds). Later commits change documents and message
+text only. The following table lists the steps of the run of commit
+56b9a3f, with their start and length in seconds.
 
 ==============================  ==========  ==========  =======
 Step                            Start (s)   Length (s)  Result
 ==============================  ==========  ==========  =======
-Packages and tool checks        0           10          pass
-Lint                            10          11          pass
-Elaboration                     21          21          pass
-Formal proofs, in background    10          479         pass
-Bench build, N = 2^14           42          379         pass
-Bench build, N = 2^10           421         240         pass
-Tests at N = 2^14 (2 entries)   661         429         pass
-Unit benches (14 runs)          661         1,555       pass
-Tests at N = 2^10 (27 entries)  661         2,137       pass
-Loop check                      2,798       2           pass
-Whole run                       0           2,800       pass
+Packages and tool checks        0           8           pass
+Lint                            8           10          pass
+Elaboration                     18          15          pass
+Formal proofs, in background    8           325         pass
+Bench build, N = 2^14           33          294         pass
+Bench build, N = 2^10           327         177         pass
+Tests at N = 2^14 (3 entries)   504         888         pass
+Unit benches (14 runs)          504         1,945       pass
+Tests at N = 2^10 (28 entries)  504         2,437       pass
+Loop check                      2,941       3           pass
+Whole run                       0           2,944       pass
 ==============================  ==========  ==========  =======
 
 The unit benches' time is almost all the builds of the arithmetic and servo
 benches, whose 14 runs take about 110 processor seconds together. The
-longest landing entries are ``servo_one_lock`` (658 s), ``dac_saturation``
-(621 s) and ``marker_header_as_sync`` (515 s).
+longest landing entries are ``servo_one_lock`` (569 s of processor time),
+``dac_saturation``, ``marker_header_as_sync`` and ``master_freq_change``
+(496 s).
 
 10.5 Synthesis, Layout and Gate Level
 -------------------------------------
 
-``make synth`` and ``make gl-xcheck`` ran on commit 9cbf066, whose RTL is
-the release RTL. The worst clk path lies in the serial multiplier of the
-exchange arithmetic.
+``make synth``, ``make gl-xcheck`` and ``make gl-test`` ran on commit
+9cbf066, whose RTL is the release RTL. The worst clk path lies in the serial
+multiplier of the exchange arithmetic. ``make gl-xcheck`` found 43 of 43
+outputs known after reset. ``make gl-test`` ran ``build_options`` seed 36
+with the netlist in both nodes. Its bench build took 3,439 s at a peak of
+4.7 GB, and the run 20 min 38 s.
 
 The default build synthesizes to about 142,000 cells, above the 40,000 cells
 up to which the flow is run on a whole block. ``make pnr`` therefore lays out
 the units one at a time from one configuration and one SDC. The exchange
 engine (``wtt_exchange``) is laid out whole, with its master sequencers,
-slave table, arithmetic and counters in one run. The register file is placed
-at 25 % utilization and 0.40 placement density, the other units at 40 % and
-0.55. A unit's ports get separate minimum and maximum delays, taken from
-virtual clocks that carry a 200 ps source latency for the clock tree of the
-neighbouring units.
+slave table, arithmetic and counters in one run. A unit's ports get separate
+minimum and maximum delays, taken from virtual clocks that carry a 200 ps
+source latency for the clock tree of the neighbouring units.
 
 The source files of every routed unit are the same at its RTL commit as at
 the release commit. The time base and the PPS unit come from
 ``make pnr-signoff`` on layouts of earlier rounds, and the commit in their
-rows is the last change of their RTL. The servo was laid out on the release
-RTL with two cores, passed global routing, and ended its first
-detailed-routing pass with 3,926 violations. It was in its second pass when
-the figures were collected. The register file and the exchange engine ran on their release RTL
-beside each other and beside the simulations of the release. The register
-file passed global routing, and its first detailed-routing pass ended after
-1 h 44 min with 10,451 violations at a peak of 18.3 GB. It was stopped in
-its second pass to free the machine for the release runs. The exchange
-engine passed clock-tree synthesis and was stopped in global routing,
-because its detailed routing would not fit in memory beside that of the
-register file.
+rows is the last change of their RTL. The servo's layout on the release RTL
+reached global routing with two cores, and its detailed routing was run
+again from the saved global-routing database on a less loaded machine. It
+ended with no violation after five passes (3,926, 341, 143, 3 and 0
+violations).
 
-``make gl-test`` has not run on the release RTL, because its bench build
-takes about 4.7 GB and an hour together with its run, which did not fit
-beside the layout runs. It last passed on the netlist of commit cb38d15.
-``make gl-xcheck`` passed on the netlist of commit 9cbf066 with 43 of 43
-outputs known after reset.
+The detailed router holds a quarter of the die's routing tiles in memory at
+once, so its memory follows the die area rather than the cell count or the
+number of threads. Its first pass leaves about 0.066 violations per cell pin
+in every unit, the servo included. The register file is mostly flops, each
+with a tie cell, and routes without congestion (13 % of the routing
+resources after global routing). At 40 % utilization its first pass ended
+with 11,203 violations at 13.4 GB, and at 25 % with 10,451 violations at a
+peak of 18.3 GB after 1 h 44 min, where global routing gave +571.2 ps setup
+and +16.7 ps hold slack. Neither run finished its later passes in the time
+of a session beside the other runs. ``syn/config.mk`` now places the register
+file at 60 % utilization and 0.75 placement density, which is expected to
+keep the peak near 11 GB. That setting has not been run to the end.
+
+The whole exchange engine passed global routing on the release RTL with
++27.4 ps setup and +31.4 ps hold slack, using 19.1 % of the routing
+resources with no overflow. Its detailed routing reused the pin access of
+global routing (``DETAILED_ROUTE_ARGS`` with ``-no_pin_access``, given on
+the command line). It was in its fourth pass when the figures were
+collected, after 12,502, 1,486 and 1,050 violations at the end of the first
+three, at a peak of about 13.3 GB. The run is not finished, and the pin
+access setting is not in ``syn/config.mk``.
 
 10.6 Protocol Models
 --------------------
@@ -863,40 +872,41 @@ check was added.
 11.1 Release Status
 -------------------
 
-This is not release 1.0. The bounded, frequency-aided phase loop and the
-16-bit DELAY_RESP check with the hardware timeout limit are in, but the
-release still lacks the following:
+This is not release 1.0. The bounded, frequency-aided phase loop, the 16-bit
+DELAY_RESP check with the hardware timeout limit, the 2,000-exchange figures
+at both ratios and the per-landing CI within 60 minutes on two cores are in,
+but the release still lacks the following:
 
-* the finished layout of the servo, the register file and the whole
-  exchange engine, and ``make gl-test`` on the release RTL (section 11.2),
-* ``make regress`` on the release commit (section 11.2),
-* the per-landing CI within 60 minutes on two cores (section 11.2),
+* the finished layout of the register file and of the whole exchange engine
+  (section 11.2),
+* a passing ``make regress`` on the release commit (section 11.2).
 
-11.2 Run Time, Layout and Regression
-------------------------------------
+11.2 Layout and Regression
+--------------------------
 
-The per-landing CI took 75.4 minutes on two cores of a loaded machine (section
-10.4), above its 60 minutes. The entries of ``dv/landing.list`` at N = 2^10
-took most of it. The list has since been shortened (section 4.2) from about
-6,300 to about 4,200 processor seconds, counted from single-job runs of the
-changed entries and the CI run's figures for the others. The CI has not been
-timed again on two cores. The two longest entries left are
-``dac_saturation``, whose pull-in after the rail takes about 250 sync
-intervals, and ``marker_header_as_sync``, which must cross 256 marker
-numbers at one SYNC per 2^14 cycles.
+``make pnr`` has not finished the register file or the whole exchange engine
+(section 10.5). The register file has been started six times. Five runs at
+40 % and 25 % utilization reached detailed routing, and none finished it
+within a session beside the other work of the machine. The sixth, at the
+60 % now in ``syn/config.mk``, was stopped in floorplanning, because the
+machine's memory could hold the detailed routing of only one large unit and
+the exchange engine had passed global routing.
+The exchange engine has run three times. The third run passed global
+routing and was in its fourth detailed-routing pass, with 1,050
+violations after the third, when the figures were collected. The README lists
+both with their best figures.
 
-``make pnr`` has not finished the servo, the register file or the whole
-exchange engine (section 10.5). The servo's layout was started on the
-release RTL late and was still routing. The register file has now run five times, the last
-at a lower density, and its detailed routing has never finished. The
-exchange engine has run twice and has not reached the end of detailed
-routing. Both misses are listed with their best figures in the README.
-
-``make regress`` has not run on the release commit. Its coverage build, the
-whole suite of ``dv/tests.list`` and mutant rows M01 to M32 therefore have
-no figures on the release RTL. Those rows were located on the release RTL
-without a build. M15 and M22 are gone, and the other 30 find their lines
-and apply. Only M33 to M44 have run on the release RTL (section 10.2).
+``make regress`` ran on commit 08ef899 and failed in three steps (section
+10.2): the coverage step on ``xchg_ready_order``, whose stimulus was
+corrected afterwards (section 11.3), the mutant step on M06, which could not
+run for the same test and was killed on the corrected commit, and the loop
+check on three logs of ``master_step_bound`` (section 11.7). It has not run
+again since. The tests changed after that commit (``latency_resets`` at
+50 resets with its bitslip check, ``dac_saturation``, ``marker_bit_error``,
+``master_reset_midexchange``, the new ``master_step_relock`` entry at a
+1.7e9 s step, ``xchg_ready_order`` and the directed steps of the servo unit
+bench) ran alone or in the CI run of the final commit, not in a whole
+regression.
 
 11.3 Failing Tests
 ------------------
@@ -970,11 +980,6 @@ rx_clk at a third of its rate, which lies outside the clock table, and its
 depth-46 counterexample was not reproduced (a bounded run passed depth 42
 and was stopped). The drop branch of M02 cannot change what is resent.
 
-M36 and M40 survive ``unit-servo`` (section 10.2) and are not waived. The
-servo unit bench now takes an aid step with a clamped error at FREQ_KI = 1
-and recovery steps with a nonzero FREQ_KP, but the two rows have not been
-run on it, so they still count as survivors.
-
 M27 is proved equivalent on the master with the registered role of the
 exchange engine (``formal/wtt_xchg_master_env.sv``), because the proof on the
 whole engine did not finish within the 3,600 s row limit. Reset-value
@@ -1015,6 +1020,15 @@ nanoseconds at S = 2^14 (Interface Specification, section 13.10).
 A frequency error left at entry that moves the offset outward can carry an
 entry just below STEP_THRESH past it, so the servo steps once in PHASE (40
 of 960 runs of the loop model at S = 2^14).
+
+``make loop-check`` fails on the exchange logs of ``master_step_bound``
+seeds 93 to 95, whose master steps of 2 to 2.9 ns under a locked slave hold
+the phase term at its bound for about 160 to 240 records. The loop check
+fits a linear PI loop to each PHASE stretch and has no model of the bound
+or of a step of the master's time inside a stretch, so it reads the step as
+offsets outside its envelope. The tests' own checks (every record fine, no
+slave step, PHASE_LOCK regained) pass. These logs were first checked in the
+full regression, because the per-landing list runs only the 100 ps step.
 
 ``rtl/wtt_servo.sv`` holds about 700 lines of logic with its declarations,
 above the split guide of about 600 lines.

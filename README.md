@@ -78,9 +78,8 @@ listed in the Verification Environment, section 1.7. The following table lists t
 | `make pnr`, `make pnr-signoff`                        | Layout of each unit alone on ASAP7 (or of `UNITS="wtt_merger"`), and the routed units timed again against the current SDC   |
 | `make gl-xcheck`, `make gl-test`                      | Synthesized netlist in Icarus from unknown state, checked after reset, and in both nodes for one top-level test            |
 
-`.ci/run` runs `make lint`, `make elab`, `make formal`, the unit benches and `dv/landing.list`
-(at N = 2^10 and its N = 2^14 entries), then `make loop-check`. `make regress` holds the rest,
-and layout, the gate-level checks and the 2,000-exchange runs stay outside CI.
+`.ci/run` runs lint, elab, formal, the unit benches, `dv/landing.list` and `make loop-check`. `make regress`
+holds the rest, and layout, the gate-level checks and the 2,000-exchange runs stay outside CI.
 
 ## Measured results
 
@@ -100,14 +99,16 @@ d2a6402 change no RTL.
 | Steady-state offset over 2,000 exchanges (mean, RMS about the mean, worst) | within 50 ps, at most 15 ps | 0.04 ps, 5.15 ps, 19.60 ps, after PHASE_LOCK in 122 records with no step | 2^10 | 2^14 | `make steady-2000` | d2a6402 |
 | The same at the full ratio | within 50 ps, at most 15 ps | 0.12 ps, 5.32 ps, 21.18 ps, after PHASE_LOCK in 89 records with no step | 2^14 | 2^14 | `make steady-full-2000` | d2a6402 |
 | Delay and offset against the reference model | one LSB | within one LSB on every exchange of the unit bench, of `exchange_e2e` and of `marker_seq_wrap` | 2^10 | 2^14 | `make unit-arith`, `make test TEST=exchange_e2e SEED=1` | 05b35a8 |
-| Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.03 ps from true arrival over 10 resets | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3 TEST_ARGS=+RESETS=10` | 05b35a8 |
+| Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 50 resets, 14 and 15 bitslips | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` | 59122fa |
 | Marker protection: records over the 8-bit wrap / single-character damage / header damaged into SYNC | every record exact / refused, no mixed record | 263 records, all exact / 48 cases refused / 48 headers changed, one with a valid check, refused | 2^10 | 2^14 | `marker_seq_wrap` 81, `marker_single_char` 84, `marker_header_as_sync` 83 | 0153b08 |
 | XCHG_TIMEOUT at 0xFFFFFFFF with DELAY_RESPs lost over 2^7 sync numbers | no mixed record | 165 records judged, none mixed, three entries timed out 983,686 to 983,759 cycles after their SYNC | 2^10 | 2^14 | `make test TEST=xchg_timeout_limit SEED=88` | 8d2f4eb |
-| Per-landing CI on two cores (`taskset -c 0,1`, clean clone, empty HOME) | 60 min | 75.4 min (4,526 s), every step and all 46 runs pass, on a loaded machine (section 10.4) | | | `bash .ci/run` | 9cbf066 |
-| Formal proofs | | 13 of 13 tasks pass, 429 s in the two-core CI run | | | `make formal` | 9cbf066 |
+| Per-landing CI on two cores (`taskset -c 0,1`, clean clone, empty HOME) | 60 min | 49.1 min (2,944 s), every step and all 45 runs pass, on a loaded machine (section 10.4) | | | `bash .ci/run` | 56b9a3f |
+| Full regression: `dv/tests.list` on coverage builds, entries at N = 2^14, mutant rows | every test, mutant and log passes | 78 of 80 entries pass (`xchg_same_cycle_stamp_followup` known, `xchg_ready_order` stimulus fixed later), lines 98.0 %, branches 97.5 %, 12 of 12 cover points; mutant rows M01 to M32: 24 killed, 3 proved equivalent, none survived, M06 not run (M06 and M33 to M44 killed alone, section 10.2); loop check fails on three `master_step_bound` logs | 2^10, 2^14 | | `make regress` | 08ef899 |
+| Formal proofs | | 13 of 13 tasks pass, 325 s in the two-core CI run | | | `make formal` | 56b9a3f |
 | Two-node bench speed | | 7,436 local-clock cycles/s at a load of 22, about 20 % above the bench before | 2^10 | | `make speed` | 8df1bd9 |
 | Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (rx_clk +1175.9, dmtd_clk +1098.7, pclk +3558.2 ps), 141,907 cells | | | `make synth` | 9cbf066 |
 | Synthesized netlist from unknown state, Icarus | every output known after reset | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` | 9cbf066 |
+| Synthesized netlist in both nodes of the two-node bench, `build_options` seed 36 | passes | 15 records, all exact, largest error 12.68 ps (t2), 12.39 ps (t4), 12.47 ps (offset) | 2^14 | 2^14 | `make gl-test` | 9cbf066 |
 | Protocol models, message / table states and run time | five minutes each | 10,197,664 states in 799 s / 519,664 in 284 s | | | `make model` | ce05f0e |
 
 ## Layout
@@ -123,27 +124,26 @@ release RTL (Verification Environment, section 10.5).
 | `wtt_ddmtd` | 47049b6 | 15,131 | 0 | 0 | +776.2 | +61.9 | +1143.4 | +27.1 |
 | `wtt_merger` | 47049b6 | 5,476 | 0 | 0 | +451.9 | +66.9 | +405.1 | +13.7 |
 | `wtt_framer` | cb38d15 | 6,922 | 0 | 0 | +886.3 | +60.2 | +1097.9 | +12.3 |
+| `wtt_servo` | d2a6402 | 16,630 | 0 | 0 | +145.2 | +80.9 | +944.3 | +36.4 |
 
-The servo, register file and whole exchange engine have no finished layout (section 11.2). Their
+The register file and the whole exchange engine have no finished layout (section 11.2). Their
 best figures on the release RTL, with slack from the last finished stage, are below.
 
 | Unit | Cells | Last stage reached | Setup WC (ps) | Hold WC (ps) | Router violations |
 |------|-------|--------------------|---------------|--------------|-------------------|
-| `wtt_servo` | 18,670 | second detailed-routing pass | +92.4 | +81.7 | 3,926 after the first pass |
-| `wtt_regs` | 49,705 | second detailed-routing pass (peak 18.3 GB) | +571.2 | +16.7 | 10,451 after the first pass |
-| `wtt_exchange` | 38,782 | clock-tree synthesis | +89.9 | +4.3 | not routed |
+| `wtt_regs` | 49,705 | second detailed-routing pass at 25 % utilization (peak 18.3 GB) | +571.2 | +16.7 | 10,451 after the first pass |
+| `wtt_exchange` | 38,782 | fourth detailed-routing pass (peak 13.3 GB) | +27.4 | +31.4 | 1,050 after the third pass |
 
 ## Known issues
 
 This is not release 1.0 (section 11.1). Sections are those of the Verification Environment.
 
-- The per-landing CI took 75.4 minutes on two cores, above its 60 minutes (section 11.2).
-- `make pnr` has not finished the servo, the register file or the whole exchange engine, and `make gl-test` has not run on the release RTL (section 11.2).
-- `make regress` has not run on the release RTL, so coverage and the mutant table are not measured on it (section 11.2).
+- `make pnr` has not finished the register file or the whole exchange engine (section 11.2).
+- `make regress` on the release RTL (commit 08ef899) failed on `xchg_ready_order` (stimulus, corrected since), on mutant M06 for that test, and in the loop check of `master_step_bound` seeds 93 to 95, whose model has no phase-term bound (section 11.2).
 - `xchg_same_cycle_stamp_followup` fails, because the ports cannot bring a SYNC stamp and its FOLLOW_UP into one cycle (section 11.3).
 - A header needs two fill words in a row, and a user K28.5 D21.4 word right after its IDLE is replaced (section 11.4).
 - A damaged user ordered set can pass the marker check, and two held-DELAY_REQ cases lack a two-node test (section 11.4).
 - Waived mutants M01 and M02, proofs by a Yosys miter, and other method limits (section 11.6).
 - Phase lock within 300 exchanges is specified up to S = 2^23, and S = 2^24 has not run on the two-node bench (section 11.5).
 - An entry into PHASE just below STEP_THRESH takes 319 to 380 records to PHASE_LOCK in the loop model (section 11.7).
-- The servo unit bench copies the reference model's new rules, and `rtl/wtt_servo.sv` is past the split guide (section 11.7).
+- `rtl/wtt_servo.sv` is past the split guide (section 11.7).
