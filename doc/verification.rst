@@ -844,8 +844,8 @@ with a tie cell, and routes without congestion (13 % of the routing
 resources after global routing). At 40 % utilization its first pass ended
 with 11,203 violations at 13.4 GB, and at 25 % with 10,451 violations at a
 peak of 18.3 GB after 1 h 44 min, where global routing gave +571.2 ps setup
-and +16.7 ps hold slack. Neither run finished its later passes in the time
-of a session beside the other runs. ``syn/config.mk`` now places the register
+and +16.7 ps hold slack. Neither run finished its later passes in the hours
+it was given beside the other runs. ``syn/config.mk`` now places the register
 file at 60 % utilization and 0.75 placement density, which is expected to
 keep the peak near 11 GB. That setting has not been run to the end.
 
@@ -887,7 +887,7 @@ but the release still lacks the following:
 ``make pnr`` has not finished the register file or the whole exchange engine
 (section 10.5). The register file has been started six times. Five runs at
 40 % and 25 % utilization reached detailed routing, and none finished it
-within a session beside the other work of the machine. The sixth, at the
+in the hours it was given beside the other work of the machine. The sixth, at the
 60 % now in ``syn/config.mk``, was stopped in floorplanning, because the
 machine's memory could hold the detailed routing of only one large unit and
 the exchange engine had passed global routing.
