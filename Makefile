@@ -38,7 +38,8 @@ lint-%:
 	slang --quiet --top $(TOP) $(call sparams,$*) $(RTL_FILES)
 
 # -----------------------------------------------------------------------------
-# Elaboration: no latch, combinational loop, undriven or multiply driven net
+# Elaboration: no latch, combinational loop, undriven, multiply driven or
+# x-driven net
 # -----------------------------------------------------------------------------
 
 elab: $(addprefix elab-,$(BUILD_NAMES))
@@ -49,7 +50,8 @@ elab-%:
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --top $(TOP) $(call sparams,$*) $(RTL_FILES); \
 	  hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  check -assert -noinit"
+	  check -assert -noinit; opt; write_rtlil $(BUILD)/elab/$*.il"
+	python3 dv/scripts/x_drivers.py $(BUILD)/elab/$*.il
 
 # -----------------------------------------------------------------------------
 # Simulation

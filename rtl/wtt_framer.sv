@@ -313,17 +313,25 @@ module wtt_framer
       .q_sync (link_up_sync)
   );
 
+  // The exchange fields of the count bus belong to the exchange engine
+  wtt_port_count_t link_count;
+
+  always_comb begin
+    link_count                = '0;
+    link_count.link_down      = link_up_sync_q && !link_up_sync;
+    link_count.code_error     = (owe_code_error_q != '0) && !count_dst_valid;
+    link_count.msg_bad        = (owe_msg_bad_q != '0) && !count_dst_valid;
+    link_count.event_drop     = (owe_event_drop_q != '0) && !count_dst_valid;
+    link_count.marker_refused = (owe_refused_q != '0) && !count_dst_valid;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_up_sync_q    <= 1'b0;
       framer_regs_count <= '0;
     end else begin
-      link_up_sync_q                   <= link_up_sync;
-      framer_regs_count.link_down      <= link_up_sync_q && !link_up_sync;
-      framer_regs_count.code_error     <= (owe_code_error_q != '0) && !count_dst_valid;
-      framer_regs_count.msg_bad        <= (owe_msg_bad_q != '0) && !count_dst_valid;
-      framer_regs_count.event_drop     <= (owe_event_drop_q != '0) && !count_dst_valid;
-      framer_regs_count.marker_refused <= (owe_refused_q != '0) && !count_dst_valid;
+      link_up_sync_q    <= link_up_sync;
+      framer_regs_count <= link_count;
     end
   end
 
