@@ -251,31 +251,95 @@ module wtt_apb_slave
   // Storage side, clk
   // ===========================================================================
 
-  // The response is offered in the cycle it is ready. The response crossing
-  // has always returned to idle by then, because the next request can only
-  // follow the delivery of the previous response, and the crossing's own
-  // return takes fewer pclk edges than the next access needs to reach clk.
-  logic tag_clk_q;
+  // presetn as seen on clk
+  logic bus_up_clk;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_clk_q <= 1'b0;
-    end else if (req_dst_valid) begin
-      tag_clk_q <= req_dst_data.tag;
-    end
-  end
+  wtt_sync_bit u_sync_bus_up (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .d_async(presetn),
+      .q_sync (bus_up_clk)
+  );
 
+  // request pass-through
   assign apb_regs_req_valid = req_dst_valid;
   assign apb_regs_req_write = req_dst_data.write;
   assign apb_regs_req_addr  = req_dst_data.addr;
   assign apb_regs_req_wdata = req_dst_data.wdata;
 
-  assign rsp_src_valid      = regs_apb_rsp_valid;
-  assign rsp_src_data.tag   = tag_clk_q;
-  assign rsp_src_data.err   = regs_apb_rsp_err;
-  assign rsp_src_data.rdata = regs_apb_rsp_rdata;
+  // request tag and stale marking
+  logic tag_clk_q;
+  logic busy_q;
+  logic stale_q;
+  logic stale;
 
+  // A request that the storage took around a presetn pulse belongs to an
+  // access that the pclk side has dropped, so its response is discarded. The
+  // tag alone cannot tell, because the pclk side restarts its tag from reset.
+  assign stale = stale_q || !bus_up_clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_clk_q <= 1'b0;
+      busy_q    <= 1'b0;
+      stale_q   <= 1'b0;
+    end else begin
+      if (req_dst_valid) begin
+        tag_clk_q <= req_dst_data.tag;
+      end
+
+      if (req_dst_valid) begin
+        busy_q <= 1'b1;
+      end else if (regs_apb_rsp_valid) begin
+        busy_q <= 1'b0;
+      end
+
+      if (regs_apb_rsp_valid) begin
+        stale_q <= 1'b0;
+      end else if (!bus_up_clk && (busy_q || req_dst_valid)) begin
+        stale_q <= 1'b1;
+      end
+    end
+  end
+
+  // held response
+  // A response that the crossing cannot take in its first cycle waits here,
+  // because after presetn alone the response crossing restarts over more
+  // edges than the request crossing and can still be busy when the first
+  // answer is ready.
+  logic        rsp_fresh;
+  logic        rsp_pending_q;
+  bridge_rsp_t rsp_fresh_data;
+  bridge_rsp_t rsp_held_q;
+
+  assign rsp_fresh            = regs_apb_rsp_valid && !stale;
+  assign rsp_fresh_data.tag   = tag_clk_q;
+  assign rsp_fresh_data.err   = regs_apb_rsp_err;
+  assign rsp_fresh_data.rdata = regs_apb_rsp_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_pending_q <= 1'b0;
+    end else if (!bus_up_clk || rsp_src_ready) begin
+      rsp_pending_q <= 1'b0;
+    end else if (rsp_fresh) begin
+      rsp_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_held_q <= '0;
+    end else if (rsp_fresh && !rsp_pending_q) begin
+      rsp_held_q <= rsp_fresh_data;
+    end
+  end
+
+  assign rsp_src_valid = rsp_fresh || (rsp_pending_q && bus_up_clk);
+  assign rsp_src_data  = rsp_pending_q ? rsp_held_q : rsp_fresh_data;
+
+  // An item lost in the crossing belongs to an access that presetn ended
   logic unused_bridge;
-  assign unused_bridge = rsp_src_ready ^ rsp_src_drop;
+  assign unused_bridge = rsp_src_drop;
 
 endmodule

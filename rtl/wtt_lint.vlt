@@ -12,3 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/wtt_core.sv" -match "Bits of signal are not
 // assertion. The same nets reset their own domains.
 lint_off -rule SYNCASYNCNET -file "*/wtt_core.sv" -match "*'rx_rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/wtt_sync_reset.sv" -match "*u_sync_reset_dmtd.rst_out_q'"
+
+// The APB slave samples the synchronized presetn as data on clk through a bit
+// synchronizer, so that its held response is discarded while the pclk side is
+// in reset. The same net resets the pclk side.
+lint_off -rule SYNCASYNCNET -file "*/wtt_sync_reset.sv" -match "*u_sync_reset_pclk.rst_out_q'"

@@ -18,7 +18,11 @@ module wtt_apb_slave_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        rsp_src_valid,
-    input logic        rsp_src_ready
+    input logic        rsp_src_ready,
+    input logic        bus_up_clk,
+    input logic        regs_apb_rsp_valid,
+    input logic        rsp_pending_q,
+    input logic [33:0] rsp_held_q
 );
 
   localparam logic [2:0] StateIdle = 3'd0;
@@ -75,11 +79,38 @@ module wtt_apb_slave_checker (
   // Storage side
   // ===========================================================================
 
-  // the response is offered for one cycle only, so the crossing must be idle
+  // held response
   // verilator lint_off SYNCASYNCNET
-  a_response_taken :
-  assert property (@(posedge clk) disable iff (!rst_n || !presetn) rsp_src_valid |-> rsp_src_ready);
+  logic held_waits;
+  assign held_waits = rsp_pending_q && bus_up_clk && !rsp_src_ready;
+
+  a_response_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_waits |=> rsp_pending_q && $stable(
+      rsp_held_q
+  ));
+
+  a_response_single :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_apb_rsp_valid |-> !rsp_pending_q);
+
+  a_response_not_offered_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !bus_up_clk |-> !rsp_src_valid);
   // verilator lint_on SYNCASYNCNET
+
+  // a held response is taken within a bound while presetn is high
+  logic [10:0] chk_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_held_q <= '0;
+    end else if (rsp_pending_q && bus_up_clk) begin
+      chk_held_q <= chk_held_q + 1'b1;
+    end else begin
+      chk_held_q <= '0;
+    end
+  end
+
+  a_response_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_held_q < WaitLimit);
 
   logic unused_ready;
   assign unused_ready = req_src_ready;
@@ -87,20 +118,24 @@ module wtt_apb_slave_checker (
 endmodule
 
 bind wtt_apb_slave wtt_apb_slave_checker u_apb_slave_checker (
-    .pclk         (pclk),
-    .presetn      (presetn),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .prdata       (prdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .state_q      (state_q),
-    .clk_down_pclk(clk_down_pclk),
-    .req_src_valid(req_src_valid),
-    .req_src_ready(req_src_ready),
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rsp_src_valid(rsp_src_valid),
-    .rsp_src_ready(rsp_src_ready)
+    .pclk              (pclk),
+    .presetn           (presetn),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .prdata            (prdata),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .state_q           (state_q),
+    .clk_down_pclk     (clk_down_pclk),
+    .req_src_valid     (req_src_valid),
+    .req_src_ready     (req_src_ready),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rsp_src_valid     (rsp_src_valid),
+    .rsp_src_ready     (rsp_src_ready),
+    .bus_up_clk        (bus_up_clk),
+    .regs_apb_rsp_valid(regs_apb_rsp_valid),
+    .rsp_pending_q     (rsp_pending_q),
+    .rsp_held_q        (rsp_held_q)
 );
