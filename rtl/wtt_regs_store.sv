@@ -191,15 +191,12 @@ module wtt_regs_store
           avg_log2_q  <= wdata[2:0];
           phase_tol_q <= wdata[15:8];
         end
+        // A left-out feature keeps its reset value on every write
         RegPpsCfg: begin
-          if (PpsEn) begin
-            pps_width_q <= wdata[23:0];
-          end
+          pps_width_q <= PpsEn ? wdata[23:0] : PpsWidthReset;
         end
         RegEventCfg: begin
-          if (EventsEn) begin
-            event_edges_q <= wdata[7:0];
-          end
+          event_edges_q <= EventsEn ? wdata[7:0] : EventEdgesReset;
         end
         default:        ;
       endcase
