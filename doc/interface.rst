@@ -127,8 +127,8 @@ A feature that is left out keeps its ports. Its outputs are driven to zero
 (for example ``user_rx_link_up``, ``pcs_tx_data``, ``pps_out`` and
 ``pps_delay_code``) and its inputs are ignored. Its registers stay mapped,
 read as zero and ignore writes, and so do its bits in CTRL, ROLES, STATUS,
-PHASE and IRQ_STATUS. Port 1's role therefore reads as DISABLED when port 1
-is left out. The FEATURES register reports what is built.
+PHASE, IRQ_STATUS and IRQ_ENABLE. Port 1's role therefore reads as DISABLED
+when port 1 is left out. The FEATURES register reports what is built.
 
 DdmtdLog2N is 8 to 14. The helper clock supplied to ``dmtd_clk`` must
 match the built ratio (f_clk x N/(N+1)).
@@ -194,7 +194,9 @@ it is in reset.
 +=============+======================================+======================================================+
 | rst_n       | Time 0 in epoch 0, every register at | APB accesses complete with PSLVERR (section 4.3),    |
 |             | its reset value, exchanges, queues   | dac_word is 0x80000, the rx side sees its crossings  |
-|             | and FIFOs empty                      | idle                                                 |
+|             | and FIFOs empty, receive stamps      | idle                                                 |
+|             | coarse for 65535 clk cycles after    |                                                      |
+|             | release                              |                                                      |
 +-------------+--------------------------------------+------------------------------------------------------+
 | rx_rst_n[p] | Receive framer of port p reset, link | Link down counted once, user rx outputs zero, event  |
 |             | down                                 | or message in flight dropped uncounted (a message    |
@@ -324,10 +326,10 @@ An access in flight when ``presetn`` falls is dropped at once. The slave
 never completes it, and ``pready`` stays low. Whether it took effect is
 free. It did exactly when the clk side had sampled its request before
 ``presetn`` fell, in which case the register storage takes it up to three
-clk cycles after ``presetn`` falls. An APB master is expected to be reset with
-``presetn``. A master that keeps the access on the bus sees it taken again
-at P5 as a new access, so a write can take effect twice and a read of an
-event FIFO can pop two entries.
+clk cycles after ``presetn`` falls and its response is discarded. An APB
+master is expected to be reset with ``presetn``. A master that keeps the
+access on the bus sees it taken again at P5 as a new access, so a write can
+take effect twice and a read of an event FIFO can pop two entries.
 
 When both resets are released, an access is served normally if it starts at
 or after both P5 and R5. One that starts at P5 or later but before R5
@@ -613,9 +615,11 @@ which is lost without a stamp.
 
 The receive half runs on rx_clk[p]. Its input register samples
 ``pcs_rx_data``, ``pcs_rx_k``, ``pcs_rx_code_err`` and ``pcs_rx_bitslip``
-together. It finds K28.5 in either lane and follows a clean K28.5 to a new
-lane only while the link is down. While the link is up the word grid is
-frozen, and a K28.5 off the grid is a word error.
+together. It finds K28.5 in either lane and, while the link is down,
+follows a clean K28.5 to a new lane whether or not ``pcs_rx_aligned`` is
+high. While the link is up the word grid is frozen, and a K28.5 off the
+grid is a word error. A fall of ``pcs_rx_aligned`` without an rx reset
+keeps the grid.
 
 The user receive stream has a fixed latency of 5 rx_clk cycles, so
 ``user_rx_data`` and ``user_rx_k`` in cycle n+5 equal ``pcs_rx_data`` and
@@ -685,8 +689,9 @@ After any reset the toggle is 0.
 The receiver assembles messages while the link is up, with the rules of
 the following table. It keeps a state of IDLE, BUSY (expecting word index
 k) or DISCARD. A word that is neither a core word nor an IDLE word leaves
-the state unchanged. Message words take consecutive fill slots, so an IDLE
-word never lies inside a message and ends both BUSY and DISCARD.
+the state unchanged. A core word with K set on byte 1 or 2 is handled as a
+word with a code error. Message words take consecutive fill slots, so an
+IDLE word never lies inside a message and ends both BUSY and DISCARD.
 
 ============================================  ==================================================
 Word                                          Action
@@ -713,10 +718,12 @@ two groups of section 8.3, and while BUSY it also counts msg_bad.
 
 Bits 95:94 of the data words are ignored. A checked message waits in one
 register and crosses to clk whole, and the exchange engine sees it as one
-pulse starting 8 to 9 clk periods after the rx_clk edge that samples the
-check word's K28.5. A message that
-completes while the previous one has not crossed is dropped and counted
-(msg_bad), which cannot happen at the link rate.
+pulse starting 6 to 7 clk periods after the rx_clk edge that samples the
+check word's byte 2. That edge comes one rx_clk edge after the edge that
+samples the check word's K28.5 when the K28.5 is in lane 0, and two edges
+after it in lane 1. A message that completes while the previous one has not
+crossed is dropped and counted (msg_bad), which cannot happen at the link
+rate.
 
 8.5 Link Monitor
 ----------------
@@ -730,14 +737,22 @@ checked on the four-character grid.
 
 While the link is down and ``pcs_rx_aligned`` is high, the monitor counts
 consecutive clean words from a word that begins with K28.5, and a word
-error restarts the count. When up_run clean words are reached (0 acts as
-1), ``user_rx_link_up`` rises two rx_clk edges after the last of them.
+error restarts the count. After a clean K28.5 moves the grid to lane 1, the
+word that it begins is counted. After a move to lane 0 the count starts at
+the next word that begins with K28.5. When up_run clean words are reached
+(0 acts as 1), ``user_rx_link_up`` rises four rx_clk edges after the edge at
+which the input register samples the last character of the up_run-th clean
+word.
 
 While the link is up, errors are counted in fixed windows of
 max(err_window, 1) x 256 words from link-up. The err_limit-th word error in
-one window takes the link down at once, and an err_limit of 0 disables the
-limit. ``user_rx_link_up`` also falls two rx_clk edges after the edge that
-first samples ``pcs_rx_aligned`` low.
+one window takes the link down, and ``user_rx_link_up`` falls four rx_clk
+edges after the edge that samples the last character of that word. An
+err_limit of 0 disables the limit. That word is still judged by the rules
+of sections 8.3 and 8.4. Its own code_error, and the marker_refused of a
+marker whose next word it is, are counted, and then the link falls.
+``user_rx_link_up`` also falls two rx_clk edges after the edge that first
+samples ``pcs_rx_aligned`` low.
 
 The link state reaches clk through a two-stage synchronizer, and each fall
 counts link_down once. The link is down from reset, so no link_down is
@@ -810,8 +825,9 @@ is valid for phase (phase_ok) when, in addition, for j = 1 to 2^k
    abs(wrap(phi_j - phi_(j-1))) <= floor(phase_tol / 2^(14 - DdmtdLog2N))
 
 in helper cycles, where phase_tol is DDMTD_CFG.phase_tol and wrap() maps to
-the range -N/2 to N/2 - 1. phi_0 is compared with the last edge of the
-previous window, and the first window after a start has no check for e_0.
+the range -N/2 to N/2 - 1. Each transition is checked once, in the window
+in which it ends. The first check of a window compares phi_1 with phi_0,
+and a jump into e_(2^k) clears phase_ok of that window only.
 
 9.3 Phase and Frequency
 -----------------------
@@ -963,11 +979,11 @@ the acknowledge equal to the synchronized toggle. A toggle change caused
 by a reset of either side is therefore never an event, and a pending
 framer event is released without a stamp and without a count.
 
-After an rx reset the merger marks its stamps coarse (rising capture,
-s = 0) for a holdoff of 65535 clk cycles (123 us) from the synchronized
-release. The rx clock can return at another phase, and the DDMTD needs up
-to a beat plus a window, the crossing and the division to clear
-phase_valid. For the same reason an event whose bitslip differs from that
+After an rx reset, and after ``rst_n``, the merger marks its stamps coarse
+(rising capture, s = 0) for a holdoff of 65535 clk cycles (123 us) from the
+synchronized release. The rx clock can return at another phase, and the
+DDMTD needs up to a beat plus a window, the crossing and the division to
+clear phase_valid. For the same reason an event whose bitslip differs from that
 of the previous event taken since the merger's own reset is coarse itself
 and restarts the holdoff when it is taken, because a realignment without an
 rx reset moves the rx clock by whole bits. A reset of ``dmtd_rst_n`` alone
@@ -1016,8 +1032,8 @@ bits are all ones, so the steady interval is exactly 2^S cycles. A tick
 makes a SYNC due. A due SYNC waits while the previous SYNC's FOLLOW_UP is
 still owed or another request is loaded, and further ticks are absorbed, so
 SYNCs are never doubled. The sequence number is a 16-bit counter that is 0
-after ``rst_n`` and increments with every SYNC. It is kept across role
-changes and link losses.
+after ``rst_n`` and increments with every SYNC, so the first SYNC after
+``rst_n`` carries 0. It is kept across role changes and link losses.
 
 A stamp carries only the low eight bits n of its marker's number. The port
 extends n to 16 bits as the most recent SYNC number it has sent whose low
@@ -1145,9 +1161,11 @@ DELAY_REQs are presented one at a time, for the lowest slot among the
 entries that want one, in the cycle after the SYNC stamp at the earliest.
 No DELAY_REQ is presented in a cycle with a step or a stop, with the
 entry's timeout, or with a SYNC stamp or FOLLOW_UP addressed to its slot,
-and it follows one cycle later if the entry still wants it. A DELAY_REQ not
-yet presented disappears with its entry. A DELAY_REQ already presented
-stays until the framer takes it, even after its entry is freed. When it is
+and it follows one cycle later if the entry still wants it. A DELAY_REQ
+presented in cycle c is offered to the framer from cycle c + 1, so the
+framer takes it in cycle c + 1 at the earliest. A DELAY_REQ not yet
+presented disappears with its entry. A DELAY_REQ already presented stays
+until the framer takes it, even after its entry is freed. When it is
 taken, the entry of its number that holds t2 at that step of the cycle
 (section 11.4) counts it as its own DELAY_REQ, whether that entry presented
 it or opened after it was presented, and then wants no other. At most one
@@ -1619,10 +1637,12 @@ The servo's step is relative, by minus the record's offset: step seconds
 = -offset_sec (48 bits) and step subsecond = -offset_sub as a 47-bit
 two's-complement value, so -LsbPerSec < subsec <= 0. This holds for records
 with offset_wide as well. The request is a one-cycle valid pulse, and its
-amount is held until the time base answers done or refused. At most one
-request is outstanding, and the servo handles no other event until the
-answer arrives. After the step the exchange engine frees its entries, and
-records of the old epoch that follow are dropped.
+amount is held until the time base answers done or refused. When the servo
+is idle, the request is valid 8 cycles after the cycle in which the record
+that causes it is published. At most one request is outstanding, and the
+servo handles no other event until the answer arrives. After the step the
+exchange engine frees its entries, and records of the old epoch that follow
+are dropped.
 
 13.8 Sequencing and Manual Mode
 -------------------------------
@@ -1784,12 +1804,12 @@ event.
 Let k be the first clk rising edge at which the first synchronizer stage
 samples the new level. The capture is T(k) with the epoch of cycle k,
 together with the edge direction, so a timestamp is between 0 and one
-period (1.875 ns) late with respect to the true input edge. It reaches the
-input's FIFO in cycle k+2. Several inputs can capture in the same cycle.
-A level must be held across at least one sampling edge to be seen, so a
-pulse shorter than a period that falls between two edges gives no event
-for either of its edges. Two transitions of one input in consecutive
-periods are both captured.
+period (1.875 ns) late with respect to the true input edge. It is written
+into the input's FIFO at the end of cycle k+2. Several inputs can capture
+in the same cycle. A level must be held across at least one sampling edge
+to be seen, so a pulse shorter than a period that falls between two edges
+gives no event for either of its edges. Two transitions of one input in
+consecutive periods are both captured.
 
 Each input has a FIFO of depth 8 in the register file, read through its
 event registers (section 15.6). A capture that finds the FIFO full is
@@ -1809,16 +1829,21 @@ and the completing cycle carries ``pready``, ``pslverr`` and ``prdata``.
 
 An access that starts at pclk edge S (section 4.3) is handed to the bus
 bridge at S + 1. Let K1 be the first clk edge after S + 1. The register
-storage takes the access at K4, and the bridge takes its response at K5.
-Let Q1 be the first pclk edge after K5. The slave raises ``pready`` at Q4,
-so the access completes at Q5. K1 and Q1 each carry the one-edge
+storage takes the access at K4, and the bridge takes its response at K5,
+or later while its crossing restarts after ``presetn``. Let Q1 be the first
+pclk edge after the bridge takes the response. The slave raises ``pready``
+at Q4, so the access completes at Q5. K1 and Q1 each carry the one-edge
 uncertainty of a synchronizer, and every other edge follows exactly. With
 pclk at 200 MHz and clk at 533.33 MHz an access therefore completes at
 S + 7 in a simulation without metastability, and at S + 7 to S + 9 in
-silicon. The
-hand-over comes later than S + 1 only while the bridge's crossing
-restarts after a reset. An access that starts at R5 is handed over at R7
-or R8, and one that starts at P5 or P6 is handed over at P9.
+silicon. The hand-over comes later than S + 1 only while the bridge's
+crossing restarts after a reset. An access that starts at R5 is handed over
+at R7 or R8, and one that starts at P5 or P6 is handed over at P9.
+
+A read is served in the cycle that ends at K4, and a write is in force from
+the cycle that starts at K4. A STEP_CMD write is therefore a request valid
+in cycle q = K4 (section 6.2), and a SLEW_TOTAL write starts a slew in
+cycle c = K4 (section 6.3).
 
 An access completes with ``pslverr`` high in the cases of the following
 table. It then changes nothing and has no read side effect.
@@ -1835,12 +1860,15 @@ Case  Access
 7     A STEP_CMD write of 3 in [1:0], or of a request while a register step is pending
 ====  ========================================================================================
 
-The unmapped offsets are 0x0EC, 0x0F8 to 0x0FC, 0x130 to 0x13C, offset
-0x1C of each calibration block, offsets 0x14 to 0x1C of each event block,
-and every offset above the last event block. A read of CAL_COMMIT returns
-zero without error. The registers of a feature that is left out stay
-mapped, read as zero and ignore writes without error, and so do its bits in
-CTRL, ROLES, STATUS, PHASE and IRQ_STATUS.
+A write of case 3 is refused by the APB slave and completes at S + 1
+without reaching the register storage.
+
+The unmapped offsets are 0x130 to 0x13C, offset 0x1C of each calibration
+block, offsets 0x14 to 0x1C of each event block, and every offset above the
+last event block. A read of CAL_COMMIT returns zero without error. The
+registers of a feature that is left out stay mapped, read as zero and
+ignore writes without error, and so do its bits in CTRL, ROLES, STATUS,
+PHASE, IRQ_STATUS and IRQ_ENABLE.
 
 The following table defines the access codes.
 
@@ -1912,7 +1940,7 @@ Offset         Name              Access  Reset       Description
 0x0D8          STEP_SUB_LO       RW      0           Step subsecond [31:0]
 0x0DC          STEP_SUB_HI       RW      0           [14:0] step subsecond [46:32]
 0x0E0          STEP_CMD          RW      0           Step request and status
-0x0E4          SLEW_RATE         RW      0           [15:0] signed slew per cycle
+0x0E4          SLEW_RATE         RW      0           [15:0] signed slew per cycle, read sign extended
 0x0E8          SLEW_TOTAL        RW      0           Signed slew total, a write starts the slew
 0x0EC          PHASE_BOUND       RW      0x1000      [15:0] bound of the phase term, DAC codes
 0x0F0          PPS_CFG           RW      53333       [23:0] PPS width in clk cycles (about 100 us)
@@ -1935,7 +1963,7 @@ Offset         Name              Access  Reset       Description
 0x144 + 0x10i  REC_Tn_SEC_HI     RO      0           [15:0] tn sec[47:32]
 0x148 + 0x10i  REC_Tn_NS         RO      0           [29:0] tn ns
 0x14C + 0x10i  REC_Tn_FRAC       RO      0           [15:0] tn frac
-0x180 + 0x40p  COUNT             WC      0           Counter j of port p at +4j, j = 0 to 11 (section 15.4)
+0x180 + 0x40p  COUNT             WC      0           Counter j of port p at +4j, j = 0 to 12 (section 15.4)
 0x200 + 0x20i  EVENT_STATUS      RO/W1C  0           FIFO level and overflow of input i
 0x204 + 0x20i  EVENT_DATA0       RS      0           Pops the head into the snapshot, returns sec[31:0]
 0x208 + 0x20i  EVENT_DATA1       RO      0           Snapshot sec[47:32], epoch, edge and valid
@@ -2176,6 +2204,9 @@ correct.
 | Engine      | Calibration commit during a computation | The running computation keeps its        |
 |             |                                         | calibration, the next one uses the new   |
 |             |                                         | set                                      |
++-------------+-----------------------------------------+------------------------------------------+
+| Engine      | CAL_COMMIT whose K4 (section 15.1) is   | The exchange uses the new set            |
+|             | the dispatch cycle of an exchange       |                                          |
 +-------------+-----------------------------------------+------------------------------------------+
 | Engine      | FOLLOW_UP, SYNC and DELAY_RESP due on a | Presented in the order FOLLOW_UP, SYNC,  |
 |             | master port                             | DELAY_RESP                               |
