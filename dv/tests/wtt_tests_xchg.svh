@@ -2166,6 +2166,425 @@
   endtask
 
   // ===========================================================================
+  // xchg_t3_at_timeout: DELAY_REQ transmit stamp around its entry's timeout
+  // ===========================================================================
+
+  // Long runs hold the DELAY_REQ behind one user frame of the slave and end
+  // the frame so that its stamp reaches the engine T - 1, T or T + 1 cycles
+  // after the entry opened. A DELAY_RESP placed by the remote reaches the
+  // engine in the stamp's cycle, so a stored stamp completes the exchange.
+  // Short runs use a timeout of 18 to 31 cycles and no frame. Arrivals are
+  // taken at the edge that ends their cycle, where the monitors see them, so
+  // the stamp of a marker that the PCS samples at edge m (cycle m + 1) counts
+  // at edge m + 2.
+  localparam longint XgT3Timeout = 2995;
+  localparam int unsigned XgT3Trials = 8;
+  localparam int unsigned XgT3FrameWords = 4000;
+  localparam longint XgT3RespLead = 64'd20_000 * 64'd65536;  // t4 - t1 of the placed DELAY_RESP
+  localparam longint XgT3ShortMin = 18;
+  localparam longint XgT3ShortMax = 31;
+
+  // Expected outcome of an entry opened in cycle 0. It times out in cycle T
+  // unless it is ready, a stamp is stored only before that, and a DELAY_RESP
+  // is stored from the stamp's own cycle on, because stamps are handled
+  // before messages within a cycle.
+  function automatic void xg_t3_expect(longint timeout, longint follow_at, longint stamp_at,
+                                       longint resp_at[$], output bit complete,
+                                       output int unsigned unknown);
+    bit stored;
+    bit have_t4;
+    complete = 1'b0;
+    have_t4  = 1'b0;
+    unknown  = 0;
+    stored   = stamp_at < timeout;
+    foreach (resp_at[i]) begin
+      if (stored && !have_t4 && resp_at[i] >= stamp_at && resp_at[i] < timeout) have_t4 = 1'b1;
+      else unknown++;
+    end
+    complete = have_t4 && follow_at < timeout;
+  endfunction
+
+  // One user frame on the slave's transmit stream, long enough to hold any marker
+  task automatic xg_t3_frame_start();
+    /*verilator no_inline_task*/
+    int unsigned sent;
+    sent = g_link[0].u_tr_sm.frames_sent;
+    g_link[0].u_tr_sm.frame_words_max = XgT3FrameWords;
+    tr_set(1, 1000, 1'b1, 1);
+    while (g_link[0].u_tr_sm.frames_sent == sent) @(posedge clk_s);
+    tr_set(1, 0, 1'b0, 1);
+  endtask
+
+  // End the frame so that the stamp counts T + delta cycles after open_fs.
+  // The frame ends on the word grid, so delta is chosen among the values not
+  // yet covered that the grid allows. With w data words left at the next word
+  // edge, EOF follows them and the IDLE word after it takes the marker, which
+  // reaches pcs_tx 3 cycles after that word is presented, so the PCS samples
+  // its K28.5 2w + 6 edges after the word edge.
+  task automatic xg_t3_end_frame(longint open_fs, longint timeout, bit covered[3],
+                                 output longint m_fs);
+    /*verilator no_inline_task*/
+    longint edge_fs;
+    longint first_fs;
+    longint cycles;
+    int     delta;
+    @(posedge clk_s);
+    edge_fs = longint'($time);
+    #(PeriodFs / 4);
+    if (g_link[0].u_tr_sm.tx_half) begin
+      @(posedge clk_s);
+      edge_fs = longint'($time);
+      #(PeriodFs / 4);
+    end
+    first_fs = edge_fs + PeriodFs;
+
+    delta = 2;
+    for (int pass = 0; pass < 2 && delta == 2; pass++) begin
+      for (int k = -1; k <= 1 && delta == 2; k++) begin
+        cycles = xg_cycles(open_fs, first_fs) + timeout + longint'(k) - 2;
+        if ((cycles - 6) % 2 == 0 && (pass == 1 || !covered[k+1])) delta = k;
+      end
+    end
+    cycles = xg_cycles(open_fs, first_fs) + timeout + longint'(delta) - 2;
+    m_fs = first_fs + cycles * PeriodFs;
+    if (cycles < 8 || g_link[0].u_tr_sm.frame_left < 0) begin
+      fail("the slave's frame ended before its length was set");
+      return;
+    end
+    g_link[0].u_tr_sm.frame_left = int'((cycles - 6) / 2);
+  endtask
+
+  // Queue time of the check word of the master's own message
+  task automatic xg_t3_check_slot(logic [7:0] header, logic [15:0] seq, output longint fs);
+    /*verilator no_inline_task*/
+    longint start;
+    int     i;
+    start = u_m.cycles;
+    fs = -1;
+    forever begin
+      i = xg_find_msg_end(0, header, seq);
+      if (i >= 0) begin
+        fs = xg_qtime(0, i);
+        return;
+      end
+      if (u_m.cycles - start > 20_000) begin
+        fail($sformatf("message %h %0d not found in the link", header, seq));
+        return;
+      end
+      @(posedge clk_m);
+    end
+  endtask
+
+  // DELAY_RESP placed in the master's fill words so that the engine sees it
+  // at engine_fs. lat_fs runs from a check word's slot in the link queue to
+  // the engine, measured on the FOLLOW_UP of the same exchange. When the
+  // wanted slot is the second half of a word, the word before it is used and
+  // delayed by one period. The delay is held for 16 slots and then taken back
+  // a quarter period per slot, because the receiver works on the message for
+  // a few rx_clk edges after its check word before it crosses to clk.
+  task automatic xg_t3_place_resp(logic [15:0] seq, logic [7:0] epoch, wtt_time_t value,
+                                  longint engine_fs, longint lat_fs, output bit shifted);
+    /*verilator no_inline_task*/
+    logic [31:0] w   [MsgWords];
+    logic [31:0] q   [$];
+    longint      target;
+    longint      best;
+    int          slot;
+    shifted = 1'b0;
+    target  = engine_fs - lat_fs;
+    xg_wait_fs(target + 4 * PeriodFs);
+    slot = -1;
+    best = PeriodFs;
+    for (int j = 0; j < xg_qsize(0); j++) begin
+      longint gap;
+      gap = xg_qtime(0, j) - target;
+      if (gap < 0) gap = -gap;
+      if (gap < best) begin
+        best = gap;
+        slot = j;
+      end
+    end
+    if (slot < 2 * MsgWords || best > PeriodFs / 2) begin
+      fail("the DELAY_RESP's slot is not in the link queue");
+      return;
+    end
+    if (xg_word_at(0, slot) == '0) begin
+      slot--;
+      shifted = 1'b1;
+    end
+    xg_msg_words(KIND_DELAY_RESP, seq, epoch, 8'h00, value, w);
+    foreach (w[k]) q.push_back(w[k]);
+    if (xg_place_before(0, slot + 2, q) < 0) begin
+      fail("no fill words for the DELAY_RESP");
+      return;
+    end
+    if (!shifted) return;
+    for (int j = slot; j < slot + 20 && j < xg_qsize(0); j++) begin
+      int k;
+      k = j - slot - 15;
+      xg_qshift(0, j, (k <= 0) ? PeriodFs : PeriodFs - longint'(k) * (PeriodFs / 4));
+    end
+  endtask
+
+  // One exchange. A FOLLOW_UP placed by the remote ends gap fill words before
+  // its SYNC. Returns the stamp's cycle less T and whether the run hit its
+  // window (for long runs, the DELAY_RESP in the stamp's cycle).
+  task automatic xg_t3_trial(bit follow_first, bit long_run, longint timeout, int gap,
+                             bit covered[3], output int delta, output bit hit);
+    /*verilator no_inline_task*/
+    int unsigned c0         [NumCounts];
+    int unsigned c1         [NumCounts];
+    logic [15:0] seq;
+    int          idx;
+    int          f;
+    int          s;
+    int          m;
+    int unsigned recs0;
+    longint      start_fs;
+    longint      start;
+    longint      check_fs;
+    longint      follow_fs;
+    longint      sync_fs;
+    longint      open_fs;
+    longint      m_fs;
+    longint      m_aim_fs;
+    longint      stamp_at;
+    longint      inject_at;
+    longint      resp_at    [$];
+    bit          shifted;
+    bit          complete;
+    int unsigned unknown;
+    wtt_time_t   t1;
+    wtt_time_t   t4;
+    logic [ 7:0] epoch1;
+    wtt_stamp_t  t3;
+    string       name;
+    string       note;
+    delta = 2;
+    hit = 1'b0;
+    inject_at = -1;
+    shifted = 1'b0;
+    name = follow_first ? "FOLLOW_UP-opened" : "SYNC-opened";
+    u_s.u_apb.wr(RegXchgTimeout, 32'(timeout));
+    read_counts(1'b1, 0, c0);
+    recs0 = recs_seen;
+    start_fs = longint'($time);
+
+    // Remote words: FOLLOW_UP n before SYNC n, the master's own removed
+    if (follow_first) lk_arm(0, 0, KIND_FOLLOW_UP);
+    xg_next_sync(seq, idx);
+    if (idx < 0) return;
+    if (follow_first) begin
+      wtt_stamp_t  st;
+      logic [31:0] w[MsgWords];
+      logic [31:0] q[$];
+      if (!u_m.u_true.stamp_at_edge(xg_qtime(0, idx), st)) fail("SYNC edge not in history");
+      xg_follow_up(seq, st, w);
+      foreach (w[k]) q.push_back(w[k]);
+      if (xg_place_before(0, idx - 2 * gap, q) < 0) begin
+        fail("no room for the FOLLOW_UP before its SYNC");
+        return;
+      end
+      check_fs = xg_qtime(0, idx - 2 * gap - 2);
+      t1 = add_lsb(st.value, wide_t'(cal_m[0].tx_fixed));
+      epoch1 = st.epoch;
+    end
+    if (long_run) xg_t3_frame_start();
+    if (!follow_first) xg_t3_check_slot(TypeFollowUp, seq, check_fs);
+
+    // Both pieces at the engine, the entry opened by the first
+    start = u_s.cycles;
+    do begin
+      @(posedge clk_s);
+      f = xg_find(xg_msg_ev, KIND_FOLLOW_UP, seq, start_fs);
+      s = xg_find(xg_stamp_ev, KIND_SYNC, seq, start_fs);
+    end while ((f < 0 || s < 0) && u_s.cycles - start < 20_000);
+    if (f < 0 || s < 0) begin
+      fail($sformatf("%s entry %0d: FOLLOW_UP or SYNC stamp missing at the engine", name, seq));
+      return;
+    end
+    follow_fs = xg_msg_ev[f].fs;
+    sync_fs = xg_stamp_ev[s].fs;
+    if ((follow_fs < sync_fs) != follow_first) begin
+      fail($sformatf("%s entry %0d: opened by the other piece", name, seq));
+      return;
+    end
+    open_fs = follow_first ? follow_fs : sync_fs;
+    if (!follow_first) begin
+      t1 = xg_msg_ev[f].value;
+      epoch1 = xg_msg_ev[f].epoch;
+    end
+    t4 = add_lsb(t1, wide_t'(XgT3RespLead));
+
+    // Frame end and DELAY_RESP n aimed at the stamp's cycle
+    m_aim_fs = -1;
+    if (long_run) begin
+      xg_t3_end_frame(open_fs, timeout, covered, m_aim_fs);
+      xg_t3_place_resp(seq, epoch1, t4, m_aim_fs + 2 * PeriodFs, follow_fs - check_fs, shifted);
+    end
+
+    // DELAY_REQ n leaves the slave, the master's DELAY_RESP n comes back
+    start = u_s.cycles;
+    m = -1;
+    while (u_s.cycles - start < 30_000 && (m < 0 ||
+           xg_count_of(xg_msg_ev, KIND_DELAY_RESP, seq, start_fs) < (long_run ? 2 : 1))) begin
+      @(posedge clk_s);
+      if (m < 0) begin
+        m = xg_find(xg_stx, KIND_DELAY_REQ, seq, start_fs);
+        if (m >= 0 && !u_s.u_true.stamp_at_edge(xg_stx[m].fs, t3)) begin
+          fail("DELAY_REQ edge not in history");
+        end
+      end
+    end
+    if (m < 0) begin
+      fail($sformatf("%s entry %0d: no DELAY_REQ left the slave", name, seq));
+      return;
+    end
+    wait_cycles(700);
+    read_counts(1'b1, 0, c1);
+
+    // Arrivals in cycles from the open
+    m_fs = xg_stx[m].fs;
+    stamp_at = xg_cycles(m_fs + 2 * PeriodFs, open_fs);
+    foreach (xg_msg_ev[i]) begin
+      if (xg_msg_ev[i].kind != KIND_DELAY_RESP || xg_msg_ev[i].seq != seq ||
+          xg_msg_ev[i].fs < start_fs) begin
+        continue;
+      end
+      resp_at.push_back(xg_cycles(xg_msg_ev[i].fs, open_fs));
+      if (long_run && xg_msg_ev[i].value == t4) inject_at = resp_at[$];
+    end
+    delta = int'(stamp_at - timeout);
+    note = (delta < 0) ? $sformatf("T-%0d", -delta) : $sformatf("T+%0d", delta);
+    if (shifted) note = {note, ", DELAY_RESP delayed one period"};
+    $display("%s entry %0d: T %0d, SYNC stamp %0d, FOLLOW_UP %0d, DELAY_REQ stamp %0d (%s)",
+             name, seq, timeout, xg_cycles(sync_fs, open_fs), xg_cycles(follow_fs, open_fs),
+             stamp_at, note);
+    $display("  DELAY_RESPs at %p", resp_at);
+
+    // Windows: the marker where the frame end put it, the pieces in order
+    if (long_run && m_fs != m_aim_fs) begin
+      fail($sformatf("%s entry %0d: DELAY_REQ sampled %0d cycles after the frame end's edge",
+                     name, seq, xg_cycles(m_fs, m_aim_fs)));
+    end
+    if (xg_count_of(xg_msg_ev, KIND_FOLLOW_UP, seq, start_fs) != 1) begin
+      fail($sformatf("%s entry %0d: FOLLOW_UP reached the engine %0d times", name, seq,
+                     xg_count_of(xg_msg_ev, KIND_FOLLOW_UP, seq, start_fs)));
+    end
+    if (xg_cycles(sync_fs, open_fs) >= timeout || xg_cycles(follow_fs, open_fs) >= timeout) begin
+      fail($sformatf("%s entry %0d: a piece came after the timeout", name, seq));
+    end
+    if (long_run && inject_at < 0) begin
+      fail($sformatf("%s entry %0d: placed DELAY_RESP not seen", name, seq));
+    end
+    hit = (delta >= -1 && delta <= 1) && (!long_run || inject_at == stamp_at);
+
+    // Counts and records
+    xg_t3_expect(timeout, xg_cycles(follow_fs, open_fs), stamp_at, resp_at, complete, unknown);
+    xg_delta("slave", "timeout", c0[CountTimeout], c1[CountTimeout], complete ? 0 : 1);
+    xg_delta("slave", "unknown_seq", c0[CountUnknownSeq], c1[CountUnknownSeq], unknown);
+    xg_delta("slave", "exchange_ok", c0[CountExchangeOk], c1[CountExchangeOk], complete ? 1 : 0);
+    xg_delta("slave", "slot_reuse", c0[CountSlotReuse], c1[CountSlotReuse], 0);
+    xg_delta("slave", "epoch_bad", c0[CountEpochBad], c1[CountEpochBad], 0);
+    xg_delta("slave", "rtt_bad", c0[CountRttBad], c1[CountRttBad], 0);
+    xg_delta("slave", "freed", c0[CountFreed], c1[CountFreed], 0);
+    xg_delta("slave", "msg_bad", c0[CountMsgBad], c1[CountMsgBad], 0);
+    if (recs_seen - recs0 != (complete ? 1 : 0)) begin
+      fail($sformatf("%s entry %0d: %0d records published, expected %0d", name, seq,
+                     recs_seen - recs0, complete ? 1 : 0));
+    end
+    if (!complete && seq_published(seq)) begin
+      fail($sformatf("%s entry %0d: published after its timeout", name, seq));
+    end
+    if (complete) begin
+      wtt_xrec_t r;
+      if (!seq_published(seq) || rec_count_of[int'(seq)] != 1) begin
+        fail($sformatf("%s entry %0d: completed but not published once", name, seq));
+        return;
+      end
+      r = recs[$];
+      if (r.t1 != t1 || r.remote_epoch != epoch1) fail("record t1 is not the FOLLOW_UP's");
+      if (r.t3 != t3.value || r.local_epoch != t3.epoch) fail("record t3 is not T(m) of its marker");
+      if (r.t4 != t4) fail("record t4 is not the DELAY_RESP's");
+    end
+  endtask
+
+  task automatic test_xchg_t3_at_timeout();
+    /*verilator no_inline_task*/
+    bit          covered  [2][3];
+    bit          short_hit[3];
+    longint      timeout;
+    longint      first;
+    int          delta;
+    bit          hit;
+    int          steps0;
+    int unsigned frames0;
+    int unsigned long_runs;
+    xg_setup(64'd1_000_000_000, 32'd4000, 1_300_000);
+    check_truth = 1'b0;
+    xg_alias_on = 1'b1;
+    wait_recs(1, 100_000);
+    steps0 = xg_step_fs.size();
+    frames0 = tr_stat(1, 1);
+    long_runs = 0;
+    for (int k = 0; k < 3; k++) begin
+      covered[0][k] = 1'b0;
+      covered[1][k] = 1'b0;
+      short_hit[k] = 1'b0;
+    end
+
+    // Long timeout, FOLLOW_UP-opened and SYNC-opened entries
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int t = 0; t < XgT3Trials; t++) begin
+        if (covered[kind][0] && covered[kind][1] && covered[kind][2]) break;
+        xg_t3_trial(kind == 0, 1'b1, XgT3Timeout + longint'(t), 0, covered[kind], delta, hit);
+        long_runs++;
+        if (hit) covered[kind][delta+1] = 1'b1;
+      end
+    end
+
+    // Short timeout, FOLLOW_UP-opened. The first run measures the stamp's
+    // cycle with the SYNC right behind its FOLLOW_UP. Each fill word between
+    // them opens the entry two cycles earlier, which brings the stamp to the
+    // wanted distance from a T of 18 to 31.
+    first = -1;
+    for (int t = 0; t < XgT3Trials; t++) begin
+      int want;
+      int gap;
+      if (short_hit[0] && short_hit[1] && short_hit[2]) break;
+      want = 0;
+      while (want < 2 && short_hit[want]) want++;
+      gap = 0;
+      timeout = XgT3ShortMax;
+      if (first >= 0) begin
+        while (first + 2 * longint'(gap) - longint'(want) + 1 < XgT3ShortMin) gap++;
+        timeout = first + 2 * longint'(gap) - longint'(want) + 1;
+      end
+      if (timeout > XgT3ShortMax) begin
+        fail($sformatf("short timeout: the stamp comes %0d cycles after the open", first));
+        break;
+      end
+      xg_t3_trial(1'b1, 1'b0, timeout, gap, short_hit, delta, hit);
+      if (first < 0 && delta != 2) first = timeout + longint'(delta);
+      if (hit) short_hit[delta+1] = 1'b1;
+    end
+    u_s.u_apb.wr(RegXchgTimeout, 32'd4000);
+    wait_recs(1, 40_000);
+
+    // Windows hit, the user frames whole, no step
+    for (int k = 0; k < 3; k++) begin
+      string at;
+      at = (k == 0) ? "T-1" : (k == 1) ? "T" : "T+1";
+      if (!covered[0][k]) fail($sformatf("FOLLOW_UP-opened: no stamp at %s with a DELAY_RESP", at));
+      if (!covered[1][k]) fail($sformatf("SYNC-opened: no stamp at %s with a DELAY_RESP", at));
+      if (!short_hit[k]) fail($sformatf("short timeout: no stamp at %s", at));
+    end
+    check_traffic(1, frames0 + long_runs);
+    if (xg_step_fs.size() != steps0) fail("the slave time base stepped");
+    check_apb_record();
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
@@ -2196,6 +2615,7 @@
       "xchg_role_loss_mid_exchange":    if (run) test_xchg_role_loss_mid_exchange();
       "rollover_entry_open":            if (run) test_rollover_entry_open();
       "xchg_timeout_limit":             if (run) test_xchg_timeout_limit();
+      "xchg_t3_at_timeout":             if (run) test_xchg_t3_at_timeout();
       default:                          known = 1'b0;
     endcase
   endtask
