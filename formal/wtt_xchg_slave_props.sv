@@ -16,6 +16,7 @@ module wtt_xchg_slave_props
     input logic                                              top_slave_run,
     input logic                                              top_slave_stepped,
     input logic          [   EpochWidth-1:0]                 tb_slave_epoch,
+    input logic          [             31:0]                 regs_slave_timeout,
     input logic                                              merger_slave_stamp_valid,
     input wtt_rx_stamp_t                                     merger_slave_stamp,
     input logic                                              framer_slave_msg_valid,
@@ -36,6 +37,7 @@ module wtt_xchg_slave_props
     input logic          [        Slots-1:0][          23:0] entry_q,
     input logic          [        Slots-1:0][     Slots-1:0] older_q,
     input logic          [        Slots-1:0]                 opened,
+    input logic          [        Slots-1:0]                 ready,
     input logic                                              present_load,
     input logic          [$clog2(Slots)-1:0]                 present_slot,
     input logic                                              slave_top_ready,
@@ -47,13 +49,28 @@ module wtt_xchg_slave_props
     input wtt_time_t                                         slave_top_t1,
     input wtt_time_t                                         slave_top_t2,
     input wtt_time_t                                         slave_top_t3,
-    input wtt_time_t                                         slave_top_t4
+    input wtt_time_t                                         slave_top_t4,
+    // read by the proof alone
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                                              framer_slave_stamp_valid,
+    input wtt_tx_stamp_t                                     framer_slave_stamp,
+    input logic          [        Slots-1:0]                 oldest,
+    input logic                                              take,
+    input logic          [        Slots-1:0]                 slot_t3_wanted,
+    input wtt_time_t     [        Slots-1:0]                 slot_t3
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   // verilator lint_off SYNCASYNCNET
 
   localparam int unsigned SlotWidth = $clog2(Slots);
   localparam int unsigned MarkerWidth = MarkerSeqWidth;
+
+  function automatic logic seq_newer(input wtt_marker_seq_t a, input wtt_marker_seq_t b);
+    wtt_marker_seq_t difference;
+    difference = a - b;
+    return (difference != '0) && !difference[MarkerWidth-1];
+  endfunction
 
   wtt_marker_seq_t [Slots-1:0] slot_marker;
 
@@ -215,6 +232,47 @@ module wtt_xchg_slave_props
   end
 
   // ===========================================================================
+  // Entry timeout of the open cycle
+  // ===========================================================================
+
+  // Cycles since the open, against XCHG_TIMEOUT of the open cycle, as the
+  // table's checker counts them. The helper ties this count to the timer.
+  logic [TimerWidth-1:0]                 chk_timeout_open;
+  logic [     Slots-1:0][TimerWidth-1:0] chk_since_open_q;
+  logic [     Slots-1:0][TimerWidth-1:0] chk_timeout_q;
+  logic [     Slots-1:0]                 chk_timer_tied;
+
+  assign chk_timeout_open = (regs_slave_timeout == '0) ? TimerWidth'(1) :
+      (regs_slave_timeout > 32'(TimeoutLimit)) ? TimeoutLimit : regs_slave_timeout[TimerWidth-1:0];
+
+  for (genvar i = 0; i < Slots; i++) begin : g_timeout
+    logic                waiting;
+    logic [TimerWidth:0] timer_sum;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_since_open_q[i] <= '0;
+        chk_timeout_q[i]    <= '0;
+      end else if (opened[i]) begin
+        chk_since_open_q[i] <= TimerWidth'(1);
+        chk_timeout_q[i]    <= chk_timeout_open;
+      end else if (chk_since_open_q[i] != '1) begin
+        chk_since_open_q[i] <= chk_since_open_q[i] + 1'b1;
+      end
+    end
+
+    assign waiting = slot_valid[i] && !ready[i];
+
+    // A setting of 0 loads the timer with 0, which expires one cycle after
+    // the open like a setting of 1.
+    assign timer_sum = (TimerWidth + 1)'(timer_q[i]) + (TimerWidth + 1)'(chk_since_open_q[i]);
+    assign chk_timer_tied[i] = !waiting ||
+        ((timer_q[i] != '0) && (timer_sum == (TimerWidth + 1)'(chk_timeout_q[i]) + 1'b1)) ||
+        ((timer_q[i] == '0) && (chk_since_open_q[i] == TimerWidth'(1)) &&
+         (chk_timeout_q[i] == TimerWidth'(1)));
+  end
+
+  // ===========================================================================
   // Record offered to the arithmetic in the previous cycle
   // ===========================================================================
 
@@ -353,6 +411,111 @@ module wtt_xchg_slave_props
   assign chk_adopt_ok = chk_entry[chk_adopt_slot_q].req_sent &&
       !chk_entry[chk_adopt_slot_q].req_wanted;
 
+`ifdef FORMAL
+  // ===========================================================================
+  // DELAY_REQ stamp against the table steps
+  // ===========================================================================
+
+  // The concurrent forms of timeout_frees, t3_taken and t3_once are in the
+  // table's checker, so this bookkeeping is built for the proof alone. Flush,
+  // timeout, dispatch and a newer SYNC stamp come before the DELAY_REQ stamp.
+  logic            [    Slots-1:0] chk_timeout_now;
+  logic            [    Slots-1:0] chk_sync_newer;
+  logic            [    Slots-1:0] chk_sync_claim;
+  logic            [    Slots-1:0] chk_freed_early;
+  logic            [    Slots-1:0] chk_t3_match;
+  logic            [    Slots-1:0] chk_t3_finds;
+  logic            [    Slots-1:0] chk_t3_completes;
+  logic            [    Slots-1:0] chk_t3_replaced;
+  logic                            chk_stamp_now;
+  logic                            chk_follow_newer;
+  logic            [SlotWidth-1:0] chk_msg_slot;
+  wtt_marker_seq_t                 chk_msg_marker;
+
+  assign chk_stamp_now = top_slave_run && framer_slave_stamp_valid &&
+      (framer_slave_stamp.kind == KIND_DELAY_REQ) &&
+      (framer_slave_stamp.stamp.epoch == tb_slave_epoch);
+  assign chk_msg_slot = framer_slave_msg.seq[SlotWidth-1:0];
+  assign chk_msg_marker = framer_slave_msg.seq[MarkerWidth-1:0];
+  assign chk_follow_newer = seq_newer(chk_msg_marker, framer_slave_stamp.seq);
+
+  for (genvar i = 0; i < Slots; i++) begin : g_t3_step
+    assign chk_timeout_now[i] = slot_valid[i] && !ready[i] &&
+        (chk_since_open_q[i] == chk_timeout_q[i]);
+    assign chk_sync_newer[i] = seq_newer(merger_slave_stamp.seq, slot_marker[i]);
+    assign chk_sync_claim[i] = chk_same_sync && (chk_same_slot == SlotWidth'(i)) && slot_valid[i] &&
+        !ready[i] && chk_sync_newer[i];
+    assign chk_freed_early[i] = flush || chk_timeout_now[i] || (take && oldest[i]) ||
+        chk_sync_claim[i];
+
+    // entry of the stamp's number, DELAY_REQ taken, no t3 yet
+    assign chk_t3_match[i] = chk_stamp_now &&
+        (framer_slave_stamp.seq[SlotWidth-1:0] == SlotWidth'(i)) && slot_t3_wanted[i] &&
+        (slot_marker[i] == framer_slave_stamp.seq);
+    assign chk_t3_finds[i] = chk_t3_match[i] && !chk_freed_early[i];
+
+    // A DELAY_RESP of the same number may free the entry at completion, and a
+    // newer FOLLOW_UP may replace it.
+    assign chk_t3_completes[i] = chk_resp_msg && (chk_msg_slot == SlotWidth'(i)) &&
+        (chk_msg_marker == framer_slave_stamp.seq);
+    assign chk_t3_replaced[i] = chk_same_follow && (chk_msg_slot == SlotWidth'(i)) &&
+        chk_follow_newer;
+  end
+
+  // outcome in the next cycle
+  logic            [Slots-1:0] chk_opened_q;
+  logic            [Slots-1:0] chk_timeout_now_q;
+  logic            [Slots-1:0] chk_t3_finds_q;
+  logic            [Slots-1:0] chk_t3_write_q;
+  logic            [Slots-1:0] chk_t3_completes_q;
+  logic            [Slots-1:0] chk_t3_replaced_q;
+  wtt_marker_seq_t             chk_t3_seq_q;
+  wtt_time_t                   chk_t3_value_q;
+  logic            [     15:0] chk_msg_seq_q;
+  wtt_time_t       [Slots-1:0] chk_slot_t3_q;
+  logic            [Slots-1:0] chk_t3_outcome;
+  logic            [Slots-1:0] chk_t3_changed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_opened_q       <= '0;
+      chk_timeout_now_q  <= '0;
+      chk_t3_finds_q     <= '0;
+      chk_t3_write_q     <= '0;
+      chk_t3_completes_q <= '0;
+      chk_t3_replaced_q  <= '0;
+      chk_t3_seq_q       <= '0;
+      chk_t3_value_q     <= '0;
+      chk_msg_seq_q      <= '0;
+    end else begin
+      chk_opened_q       <= opened;
+      chk_timeout_now_q  <= chk_timeout_now;
+      chk_t3_finds_q     <= chk_t3_finds;
+      chk_t3_write_q     <= opened | chk_t3_finds;
+      chk_t3_completes_q <= chk_t3_completes;
+      chk_t3_replaced_q  <= chk_t3_replaced;
+      chk_t3_seq_q       <= framer_slave_stamp.seq;
+      chk_t3_value_q     <= framer_slave_stamp.stamp.value;
+      chk_msg_seq_q      <= framer_slave_msg.seq;
+    end
+  end
+
+  // Sampled also in reset, as $changed samples it.
+  always_ff @(posedge clk) begin
+    chk_slot_t3_q <= slot_t3;
+  end
+
+  // stored, freed at completion, or replaced
+  for (genvar i = 0; i < Slots; i++) begin : g_t3_outcome
+    assign chk_t3_outcome[i] =
+        (slot_valid[i] && (slot_marker[i] == chk_t3_seq_q) && !slot_t3_wanted[i] &&
+         (slot_t3[i] == chk_t3_value_q)) ||
+        (chk_t3_completes_q[i] && !slot_valid[i]) ||
+        (chk_t3_replaced_q[i] && slot_valid[i] && (slot_seq[i] == chk_msg_seq_q));
+    assign chk_t3_changed[i] = slot_valid[i] && (slot_t3[i] != chk_slot_t3_q[i]);
+  end
+`endif
+
   // ===========================================================================
   // Properties
   // ===========================================================================
@@ -395,6 +558,14 @@ module wtt_xchg_slave_props
       // no entry waits longer than the timeout limit
       f_timeout_limit : assert (&chk_age_ok);
       f_timer_sane : assert (&chk_timer_sane);
+      // the checker's timeout count follows the timer
+      f_timer_tied : assert (&chk_timer_tied);
+      // an entry at its timeout is freed, and only an arrival reopens the slot
+      f_timeout_frees : assert (&(~chk_timeout_now_q | ~slot_valid | chk_opened_q));
+      // a DELAY_REQ stamp that finds its entry is stored as t3
+      f_t3_taken : assert (&(~chk_t3_finds_q | chk_t3_outcome));
+      // and no other stamp writes t3
+      f_t3_once : assert (&(~chk_t3_changed | chk_t3_write_q));
       // SYNC stamp n and FOLLOW_UP n together give one entry and one DELAY_REQ
       f_same_cycle_entry : assert (!chk_same_q || chk_same_entry_ok);
       f_same_cycle_counts : assert (!chk_same_now || chk_same_counts_ok);
@@ -410,6 +581,8 @@ module wtt_xchg_slave_props
       f_cover_held_request : cover (chk_adopt_hit);
       f_cover_resp_other : cover (chk_resp_other);
       f_cover_resp_first : cover (|(write1 & chk_has_t4));
+      f_cover_t3_taken : cover (|chk_t3_finds);
+      f_cover_t3_at_timeout : cover (|(chk_t3_match & chk_timeout_now));
     end
   end
 `else
@@ -456,6 +629,9 @@ module wtt_xchg_slave_props
   a_timer_sane :
   assert property (@(posedge clk) disable iff (!rst_n) &chk_timer_sane);
 
+  a_timer_tied :
+  assert property (@(posedge clk) disable iff (!rst_n) &chk_timer_tied);
+
   a_same_cycle_entry :
   assert property (@(posedge clk) disable iff (!rst_n) chk_same_q |-> chk_same_entry_ok);
 
@@ -497,6 +673,7 @@ bind wtt_xchg_slave wtt_xchg_slave_props #(
     .top_slave_run           (top_slave_run),
     .top_slave_stepped       (top_slave_stepped),
     .tb_slave_epoch          (tb_slave_epoch),
+    .regs_slave_timeout      (regs_slave_timeout),
     .merger_slave_stamp_valid(merger_slave_stamp_valid),
     .merger_slave_stamp      (merger_slave_stamp),
     .framer_slave_msg_valid  (framer_slave_msg_valid),
@@ -517,6 +694,7 @@ bind wtt_xchg_slave wtt_xchg_slave_props #(
     .entry_q                 (entry_q),
     .older_q                 (older_q),
     .opened                  (opened),
+    .ready                   (ready),
     .present_load            (present_load),
     .present_slot            (present_slot),
     .slave_top_ready         (slave_top_ready),
@@ -528,5 +706,11 @@ bind wtt_xchg_slave wtt_xchg_slave_props #(
     .slave_top_t1            (slave_top_t1),
     .slave_top_t2            (slave_top_t2),
     .slave_top_t3            (slave_top_t3),
-    .slave_top_t4            (slave_top_t4)
+    .slave_top_t4            (slave_top_t4),
+    .framer_slave_stamp_valid(framer_slave_stamp_valid),
+    .framer_slave_stamp      (framer_slave_stamp),
+    .oldest                  (oldest),
+    .take                    (take),
+    .slot_t3_wanted          (slot_t3_wanted),
+    .slot_t3                 (slot_t3)
 );
