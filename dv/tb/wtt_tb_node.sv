@@ -34,6 +34,8 @@ module wtt_tb_node
 
   logic                 dmtd_clk;
   logic                 pclk;
+  // A test can change the bus clock's half period at run time
+  longint               pclk_half_fs = PclkPeriodFs / 2;
   // Core reset (asynchronous) also gates the model's DAC load
   // verilator lint_off SYNCASYNCNET
   logic                 rst_n;
@@ -63,7 +65,7 @@ module wtt_tb_node
   end
 
   always begin
-    #(PclkPeriodFs / 2);
+    #(pclk_half_fs);
     pclk = !pclk;
   end
 
