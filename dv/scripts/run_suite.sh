@@ -72,7 +72,8 @@ while read -r name seed _; do
     echo "PASS  $name seed $seed (${wall} s, processor ${cpu} s)"
   else
     failed=$((failed + 1))
-    reason=$(awk -v n="$name" '$1 == n {$1 = ""; sub(/^ /, ""); print; exit}' "$known" 2>/dev/null)
+    reason=$(awk -v n="$name" -v ns="$name@$seed" '$1 == n || $1 == ns {$1 = ""; sub(/^ /, ""); print; exit}' \
+      "$known" 2>/dev/null)
     if [ -n "$reason" ]; then
       echo "KNOWN $name seed $seed (${wall} s, processor ${cpu} s): $reason"
     else
