@@ -1838,7 +1838,14 @@ pclk at 200 MHz and clk at 533.33 MHz an access therefore completes at
 S + 7 in a simulation without metastability, and at S + 7 to S + 9 in
 silicon. The hand-over comes later than S + 1 only while the bridge's
 crossing restarts after a reset. An access that starts at R5 is handed over
-at R7 or R8, and one that starts at P5 or P6 is handed over at P9.
+at R7 or R8. After ``presetn`` the crossing is ready at pclk edge H, the
+third rising edge of pclk after the fourth rising edge of clk after P6, and
+an access that starts at S (P5 or later) is handed over at the later of
+S + 1 and H. With clk at 533.33 MHz, H is P9 if that clk edge comes before
+P7 and P10 otherwise. It is therefore P9 with pclk up to 133.3 MHz, P10
+above 177.8 MHz, and either one in between, depending on the phase. In
+silicon H can come up to two edges later, because both directions of the
+restart pass through synchronizers.
 
 A read is served in the cycle that ends at K4, and a write is in force from
 the cycle that starts at K4. A STEP_CMD write is therefore a request valid
