@@ -353,8 +353,21 @@
   bit                   track_window_seen;
   bit                   track_restarted;
 
+  // Restart of the request crossing after presetn: P6, the fourth clk edge
+  // after it and the ready edge H. Each is counted early and late, so that an
+  // edge within EdgeMarginFs of the one it is counted from gives both outcomes.
+  longint               track_p6_fs;
+  int unsigned          track_clk_early_count;
+  int unsigned          track_clk_late_count;
+  longint               track_c4_early_fs;
+  longint               track_c4_late_fs;
+  int unsigned          track_pclk_early_count;
+  int unsigned          track_pclk_late_count;
+  bit                   track_ready_early;
+  bit                   track_ready_late;
+
   // Access being served, with the edges of the Interface Specification,
-  // section 15.1: hand-over H, K1 and K5 on clk, and the completion edge Q5.
+  // section 15.1: the hand-over, K1 and K5 on clk, and the completion edge Q5.
   // The bridge can take the response after K5 while its crossing restarts
   // after presetn, so Q5 is exact only once a response has crossed since
   // presetn rose, and a lower bound before that.
@@ -365,10 +378,10 @@
   logic [31:0]          track_wdata;
   longint               track_start_fs;
   int unsigned          track_start_index;
-  bit                   track_open;
-  longint               track_next_fs;
-  longint               track_next_clk_fs;
   longint               track_handover_fs;
+  bit                   track_handover_late;
+  longint               track_late_fs;
+  longint               track_k1_late_fs;
   int unsigned          track_clk_count;
   longint               track_k1_fs;
   longint               track_k5_fs;
@@ -479,8 +492,26 @@
     now = longint'($time);
     track_clk_period_fs = now - track_clk_fs;
     track_clk_fs = now;
+
+    // Fourth clk edge after P6
+    if (track_p6_fs >= 0 && track_c4_late_fs < 0) begin
+      if (track_c4_early_fs < 0 && now > track_p6_fs - EdgeMarginFs) begin
+        track_clk_early_count++;
+        if (track_clk_early_count == 4) begin
+          track_c4_early_fs = now;
+          if (now - track_pclk_fs < EdgeMarginFs) track_pclk_early_count = 1;
+        end
+      end
+      if (now > track_p6_fs + EdgeMarginFs) begin
+        track_clk_late_count++;
+        if (track_clk_late_count == 4) track_c4_late_fs = now;
+      end
+    end
+
     if (!track_busy) return;
-    if (track_next_fs >= 0 && track_next_clk_fs < 0 && now > track_next_fs) track_next_clk_fs = now;
+    if (track_late_fs >= 0 && track_k1_late_fs < 0 && now > track_late_fs + EdgeMarginFs) begin
+      track_k1_late_fs = now;
+    end
     if (track_handover_fs < 0) return;
     if (now <= track_handover_fs) begin
       track_loose = 1'b1;
@@ -522,7 +553,7 @@
     end
 
     // Completion edge Q5, or not before it
-    if (!track_open && track_exact_edge) begin
+    if (track_exact_edge) begin
       if (now == track_done_fs) begin
         track_exact++;
       end else if (!track_loose ||
@@ -531,7 +562,7 @@
         fail($sformatf("%s: completed at %0d fs, expected at %0d fs (P%0d now)", track_what(), now,
                        track_done_fs, track_index));
       end
-    end else if (!track_open) begin
+    end else begin
       if (track_done_fs >= 0 || track_loose) begin
         track_bounded++;
       end else begin
@@ -558,44 +589,40 @@
       track_complete(now);
       return;
     end
-    if (now == track_done_fs && track_exact_edge && !track_loose && !track_open &&
-        !track_late_told) begin
+    if (now == track_done_fs && track_exact_edge && !track_loose && !track_late_told) begin
       track_late_told = 1'b1;
       fail($sformatf("%s: no pready at Q5 (%0d fs)", track_what(), now));
     end
 
-    // Hand-over at S + 1, or at P9 for a start at P5 or P6
-    if (track_handover_fs < 0) begin
-      if (track_next_fs < 0) track_next_fs = now;
-      if (track_start_index == 5 || track_start_index == 6) begin
-        if (track_index == 9) track_set_handover(now);
-      end else if (!track_open) begin
-        track_set_handover(now);
-      end
+    // Hand-over at the later of S + 1 and H
+    if (track_handover_late && track_late_fs < 0) track_late_fs = now;
+    if (track_handover_fs < 0 && track_ready_early) begin
+      track_set_handover(now);
+      track_handover_late = !track_ready_late;
     end
   endfunction
 
   function automatic void track_idle(longint now);
     if (u_s.pready) fail($sformatf("pready at %0d fs with no access being served", now));
     if (track_index < 5 || !u_s.psel) return;
-    track_busy        = 1'b1;
-    track_write       = u_s.pwrite;
-    track_addr        = u_s.paddr;
-    track_wdata       = u_s.pwdata;
-    track_start_fs    = now;
-    track_exact_edge  = track_restarted;
-    track_start_index = (track_index <= 8) ? track_index : 0;
-    track_open        = (track_start_index == 7 || track_start_index == 8);
-    track_next_fs     = -1;
-    track_next_clk_fs = -1;
-    track_handover_fs = -1;
-    track_clk_count   = 0;
-    track_k1_fs       = -1;
-    track_k5_fs       = -1;
-    track_pclk_count  = 0;
-    track_done_fs     = -1;
-    track_loose       = 1'b0;
-    track_late_told   = 1'b0;
+    track_busy          = 1'b1;
+    track_write         = u_s.pwrite;
+    track_addr          = u_s.paddr;
+    track_wdata         = u_s.pwdata;
+    track_start_fs      = now;
+    track_exact_edge    = track_restarted;
+    track_start_index   = (track_index <= 8) ? track_index : 0;
+    track_handover_fs   = -1;
+    track_handover_late = 1'b0;
+    track_late_fs       = -1;
+    track_k1_late_fs    = -1;
+    track_clk_count     = 0;
+    track_k1_fs         = -1;
+    track_k5_fs         = -1;
+    track_pclk_count    = 0;
+    track_done_fs       = -1;
+    track_loose         = 1'b0;
+    track_late_told     = 1'b0;
     if (track_start_index == 5 || track_start_index == 6) track_starts_p5++;
     if (track_write && u_s.pstrb != 4'hF) fail($sformatf("%s: partial write", track_what()));
   endfunction
@@ -612,6 +639,23 @@
       return;
     end
     if (track_index < TrackIndexLimit) track_index++;
+
+    // H, the third pclk edge after the fourth clk edge after P6
+    if (track_index == 6 && track_p6_fs < 0) begin
+      track_p6_fs = now;
+      if (now - track_clk_fs < EdgeMarginFs) track_clk_early_count = 1;
+    end
+    if (track_c4_early_fs >= 0 && !track_ready_early &&
+        now > track_c4_early_fs - EdgeMarginFs) begin
+      track_pclk_early_count++;
+      if (track_pclk_early_count == 3) track_ready_early = 1'b1;
+    end
+    if (track_c4_late_fs >= 0 && !track_ready_late &&
+        now > track_c4_late_fs + EdgeMarginFs) begin
+      track_pclk_late_count++;
+      if (track_pclk_late_count == 3) track_ready_late = 1'b1;
+    end
+
     if (track_index <= 2) begin
       if (!outputs_low) fail($sformatf("slave outputs not low at P%0d", track_index));
       if (u_s.psel && !track_window_seen) begin
@@ -639,9 +683,9 @@
   end
 
   // A dropped write took effect exactly when the clk side had sampled its
-  // request before presetn fell, at K1 after the hand-over. The hand-over of
-  // a start at P7 or P8 is not fixed, so from K1 after S + 1 on either
-  // outcome is allowed.
+  // request before presetn fell, at K1 after the hand-over. Where H is known
+  // only to within one pclk edge, either outcome is allowed between the K1 of
+  // the two hand-overs.
   function automatic void track_fall();
     int reg_index;
     track_resets++;
@@ -655,10 +699,11 @@
       return;
     end
     reg_index = track_reg_of(track_addr);
-    if ((track_open && track_next_clk_fs >= 0) || (track_loose && track_clk_count <= 1)) begin
+    if ((track_loose && track_clk_count <= 1) ||
+        (track_handover_late && track_k1_fs >= 0 && track_k1_late_fs < 0)) begin
       track_writes_free++;
       if (reg_index >= 0) track_model_add(reg_index, track_wdata);
-    end else if (!track_open && track_k1_fs >= 0) begin
+    end else if (track_k1_fs >= 0) begin
       track_writes_taken++;
       if (reg_index >= 0) track_model_set(reg_index, track_wdata);
     end else begin
@@ -672,6 +717,18 @@
     end
   endfunction
 
+  function automatic void track_restart_clear(bit ready);
+    track_p6_fs            = -1;
+    track_clk_early_count  = 0;
+    track_clk_late_count   = 0;
+    track_c4_early_fs      = -1;
+    track_c4_late_fs       = -1;
+    track_pclk_early_count = 0;
+    track_pclk_late_count  = 0;
+    track_ready_early      = ready;
+    track_ready_late       = ready;
+  endfunction
+
   task automatic track_presetn(bit level);
     /*verilator no_inline_task*/
     track_off_edge();
@@ -679,6 +736,7 @@
     if (level) begin
       track_in_reset = 1'b0;
       track_index = 0;
+      track_restart_clear(1'b0);
     end else begin
       track_fall();
     end
@@ -695,6 +753,7 @@
     end
     track_in_reset      = 1'b0;
     track_index         = TrackIndexLimit;
+    track_restart_clear(1'b1);
     track_window_seen   = 1'b1;
     track_restarted     = 1'b1;
     track_busy          = 1'b0;
@@ -839,17 +898,27 @@
     fail($sformatf("no start edge found at clk phase %0d", phase));
   endtask
 
-  // P9 after the release, then K5 and the earliest Q5 of section 15.1
+  // Hand-over at H after the release, then K5 and the earliest Q5 of section
+  // 15.1. An edge within EdgeMarginFs ahead of P6 or of the fourth clk edge is
+  // counted as after it, so that H is the earliest it can be.
   task automatic held_expected_done(output longint p1_fs, output longint done_fs,
                                     output bit loose);
     /*verilator no_inline_task*/
+    longint p6_fs;
+    longint c4_fs;
     longint handover_fs;
     longint k1_fs;
     longint k5_fs;
     loose = 1'b0;
     @(posedge u_s.pclk);
     p1_fs = longint'($time);
-    repeat (8) @(posedge u_s.pclk);
+    repeat (5) @(posedge u_s.pclk);
+    p6_fs = longint'($time);
+
+    // Fourth clk edge after P6, and H three pclk edges after that
+    repeat ((p6_fs - track_clk_fs < EdgeMarginFs) ? 3 : 4) @(posedge clk_s);
+    c4_fs = longint'($time);
+    repeat ((c4_fs - track_pclk_fs < EdgeMarginFs) ? 2 : 3) @(posedge u_s.pclk);
     handover_fs = longint'($time);
     if (handover_fs - track_clk_fs < EdgeMarginFs) loose = 1'b1;
     @(posedge clk_s);
@@ -950,7 +1019,7 @@
     track_presetn(1'b1);
     rise_fs = longint'($time);
 
-    // Starts at P5, is handed over at P9 and completes at Q5 or later, because
+    // Starts at P5, is handed over at H and completes at Q5 or later, because
     // the response crossing can still be restarting at K5
     fork
       held_expected_done(p1_fs, expect_fs, loose);
