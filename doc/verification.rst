@@ -827,6 +827,64 @@ slave table, arithmetic and counters in one run. A unit's ports get separate
 minimum and maximum delays, taken from virtual clocks that carry a 200 ps
 source latency for the clock tree of the neighbouring units.
 
+The nets that the timestamps are made of have bounds of their own in the
+same SDC, which replace the port delays on their ports. ``make pnr`` and
+``make pnr-signoff`` report them for every unit that contains them, and fail
+when a bound is exceeded or its registers or paths cannot be found. The
+DDMTD samplers take clk and ``rx_clk[p]`` as data, so any difference
+between a port's two sampler delays enters its fine phase, and with it every
+receive stamp. The offset error is half the difference between the slave's
+t2 error and the master's t4 error, which cancel only when both nodes use
+the same port at the same voltage and temperature. Stamp errors within 10 ps
+therefore move the offset by at most 10 ps, a fifth of the 50 ps target.
+The toggle delay, the clock skews at its two ends and the stamp error must
+together stay below the quarter period (469 ps) by which the chosen sampling
+edge clears the launching ``rx_clk`` edge (Interface Specification, section
+10.2). Their bounds below add up to 370 ps, which leaves 99 ps for clock
+jitter and the error of the averaged phase. The event bus is first used when
+the merger takes the event, more than three clk periods after its launch,
+and is held to one period.
+
+The following table lists the bounds, which hold at both corners. A maximum
+includes the setup time of the capture flop and a minimum its hold time.
+Skews and differences are bounds on the magnitude.
+
+===================  ==================  ==========================  =================================================
+Quantity             Bound (ps)          Checked in                  Measured
+===================  ==================  ==========================  =================================================
+Sampler delay        60 max, -50 min     ``wtt_ddmtd``               From the sample port to the first sampler stage
+Sampler difference   4                   ``wtt_ddmtd``               ``rx_clk_sample[p]`` delay less ``clk_sample``
+                                                                     delay
+Stamp error          10                  whole core                  Each sampler arrival less its clock's arrival at
+                                                                     the framer's input register (``rx_clk[p]``) or
+                                                                     at the merger's rising capture (clk),
+                                                                     ``rx_clk[p]`` less clk
+Event toggle         280 max, 0 min      whole core                  From the toggle register to the rising and
+                                                                     falling captures
+Event bus            1,875 max, 0 min    whole core                  From the bus registers to the merger's flops
+Framer share         180 max, 30 min     ``wtt_framer``              From the toggle and bus registers to the output
+                                                                     ports
+Merger toggle share  70 max, -30 min     ``wtt_merger``              From the toggle input port to the captures
+Merger bus share     1,600 max, -30 min  ``wtt_merger``              From the bus input ports to the merger's flops
+Launch skew          40                  ``wtt_framer``, whole core  ``rx_clk[p]`` at the toggle register less at each
+                                                                     input register
+Capture skew         40                  ``wtt_merger``, whole core  clk at the falling capture less at the rising
+                                                                     capture
+===================  ==================  ==========================  =================================================
+
+The framer's share holds the buffer that the flow puts on every port of a
+unit laid out alone. The shares of the framer and the merger leave 30 ps of
+the toggle bound and 95 ps of the bus bound to the nets between the units,
+and the sampler difference leaves 6 ps of the stamp error to the clock trees
+of the core. The sampler minimum lies below every hold time, so that no hold
+buffer is placed on one sampler alone. OpenSTA drops every path between
+asynchronous clock groups, path delays included, so in the whole core each
+``rx_clk[p]`` is paired with clk through a one-period bound instead of a
+group, which every other crossing of the pair meets in ``make synth``. The
+stamp error and the nets between the units depend on the clock trees and
+routes of a layout of the whole core, which has not been run. Sign-off
+computes the stamp error from the clock arrivals of such a layout.
+
 The source files of every routed unit are the same at its RTL commit as at
 the release commit. The time base and the PPS unit come from
 ``make pnr-signoff`` on layouts of earlier rounds, and the commit in their

@@ -32,16 +32,24 @@ foreach {name port period} [list \
   }
 }
 
+# A clock made on a whole bus gives way to those made on its bits
+set clocks [lmap clock $clocks {
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    continue
+  }
+  set clock
+}]
+
 # Port domains
 proc port_clock {name} {
   set base [regsub {\[.*$} $name {}]
   if {[regexp {^(presetn|paddr|psel|penable|pwrite|pwdata|pstrb|pprot|prdata|pready|pslverr|irq)$} $base]} {
     return pclk
   }
-  if {[regexp {^(dmtd_rst_n|clk_sample|rx_clk_sample)$} $base]} {
+  if {$base eq "dmtd_rst_n"} {
     return dmtd_clk
   }
-  if {[regexp {^(rx_rst_n|pcs_rx_.*|user_rx_.*|framer_merger_event.*|merger_framer_event_ack)$} $base]} {
+  if {[regexp {^(rx_rst_n|pcs_rx_.*|user_rx_.*|merger_framer_event_ack)$} $base]} {
     if {[llength [get_clocks -quiet rx_clk]] > 0} {
       return rx_clk
     }
@@ -58,7 +66,8 @@ proc port_clock {name} {
 
 # Every crossing goes through a synchronizer or handshake wrapper, and the
 # DDMTD samplers take clk and rx_clk as data on purpose, so the domains are
-# timed only within themselves.
+# timed only within themselves. The nets that the timestamps are made of get
+# bounds of their own at the end of this file.
 
 # Port delays: 20 % of the period as maximum, 5 % as minimum. Inside the
 # core a unit's ports face flops of other units on the same clock tree, so
@@ -76,17 +85,37 @@ foreach clock $clocks {
   create_clock -name v_$clock -period [dict get $periods $clock]
   set_clock_latency -source $io_latency [get_clocks v_$clock]
 }
-if {[llength $clocks] > 1} {
-  set groups {}
-  foreach clock $clocks {
-    lappend groups -group [list $clock v_$clock]
+
+# In the whole core each receive clock pairs with clk through bounds
+# instead of a group, because the event toggle and bus between them get
+# bounds of their own and OpenSTA drops every path between asynchronous
+# groups, path delays included. Every other crossing of these pairs ends in
+# a synchronizer or in a handshake register held stable, which one clk
+# period covers.
+set bounded_pairs {{clk rx_clk0} {clk rx_clk1}}
+for {set first 0} {$first < [llength $clocks]} {incr first} {
+  for {set second [expr {$first + 1}]} {$second < [llength $clocks]} {incr second} {
+    set pair [list [lindex $clocks $first] [lindex $clocks $second]]
+    set sides {}
+    foreach clock $pair {
+      lappend sides [get_clocks [list $clock v_$clock]]
+    }
+    if {[lsort $pair] ni $bounded_pairs} {
+      set_clock_groups -asynchronous -group [lindex $sides 0] -group [lindex $sides 1]
+      continue
+    }
+    foreach {from to} [list {*}$sides {*}[lreverse $sides]] {
+      set_max_delay -ignore_clock_latency $clk_period -from $from -to $to
+      set_min_delay -ignore_clock_latency 0.0 -from $from -to $to
+    }
   }
-  set_clock_groups -asynchronous {*}$groups
 }
 
+# The ports of the timestamp nets get path delays of their own below
 foreach port [concat [all_inputs] [all_outputs]] {
   set name [get_full_name $port]
-  if {[regsub {\[.*$} $name {}] in {clk rx_clk dmtd_clk pclk}} {
+  if {[regsub {\[.*$} $name {}] in {clk rx_clk dmtd_clk pclk clk_sample rx_clk_sample
+    framer_merger_event_toggle framer_merger_event}} {
     continue
   }
 
@@ -109,5 +138,140 @@ foreach port [concat [all_inputs] [all_outputs]] {
   } else {
     set_output_delay -clock v_$clock -max $max $port
     set_output_delay -clock v_$clock -min $min $port
+  }
+}
+
+# =============================================================================
+# Timestamp nets
+# =============================================================================
+
+# The DDMTD samplers and the framer's event toggle and bus cross clock
+# domains, so the groups above leave them untimed. They are bounded here,
+# because their delays enter the fine phase and the merger's choice of
+# capture.
+
+# Budget (ps). A bound holds the capture flop's library setup or hold time.
+array set stamp_budget {
+  sampler_max    60.0
+  sampler_min   -50.0
+  sampler_match   4.0
+  sampler_error  10.0
+  toggle_max    280.0
+  bus_max      1875.0
+  event_min       0.0
+  framer_max    180.0
+  framer_min     30.0
+  merger_toggle  70.0
+  merger_bus   1600.0
+  launch_skew    40.0
+  capture_skew   40.0
+}
+
+# Registers by role and port ("-" in a unit laid out alone)
+proc stamp_find {} {
+  set roles {
+    sampler_clk {u_channel_local/u_sync_sample\.sync_stage_q\[0\]\$}
+    sampler_rx  {u_channel_rx/u_sync_sample\.sync_stage_q\[0\]\$}
+    toggle      {u_rx/framer_merger_event_toggle\$}
+    bus         {u_rx/framer_merger_event\[[0-9]+\]\$}
+    input       {u_rx/char_s0\[}
+    rise        {u_sync_rise\.sync_stage_q\[0\]\$}
+    fall        {u_sync_fall\.sync_stage_q\[0\]\$}
+  }
+  set found [dict create]
+  foreach cell [all_registers -edge_triggered] {
+    set name [get_full_name $cell]
+    foreach {role pattern} $roles {
+      if {[regexp $pattern $name]} {
+        if {![regexp {g_port\[([0-9]+)\]} $name -> port]} {
+          set port -
+        }
+        dict lappend found "$role $port" $cell
+      }
+    }
+  }
+  return $found
+}
+
+proc stamp_cells {role port} {
+  global stamp_registers
+  if {[dict exists $stamp_registers "$role $port"]} {
+    return [dict get $stamp_registers "$role $port"]
+  }
+  return {}
+}
+
+proc stamp_pins {cells pin} {
+  set pins {}
+  foreach cell $cells {
+    foreach candidate [get_pins -of_objects $cell] {
+      if {[get_property $candidate lib_pin_name] eq $pin} {
+        lappend pins $candidate
+      }
+    }
+  }
+  return $pins
+}
+
+set stamp_registers [stamp_find]
+
+# DDMTD samplers, laid out alone. The sample ports carry clk and rx_clk[p]
+# as data. Their matching is checked in sign-off, and the minimum is below
+# any hold time, because a hold buffer on one sampler alone would add to
+# its difference.
+foreach {port sample} {- clk_sample 0 {rx_clk_sample[0]} 1 {rx_clk_sample[1]}} {
+  set role [expr {$port eq "-" ? "sampler_clk" : "sampler_rx"}]
+  set pins [stamp_pins [stamp_cells $role $port] D]
+  set ports [get_ports -quiet $sample]
+  if {[llength $pins] == 0 || [llength $ports] == 0} {
+    continue
+  }
+  set_max_delay -ignore_clock_latency $stamp_budget(sampler_max) -from $ports -to $pins
+  set_min_delay -ignore_clock_latency $stamp_budget(sampler_min) -from $ports -to $pins
+}
+
+# Framer laid out alone: event registers to their ports
+set toggle_port [get_ports -quiet framer_merger_event_toggle]
+set bus_ports {}
+foreach port [get_ports -quiet framer_merger_event*] {
+  if {[get_full_name $port] ne "framer_merger_event_toggle"} {
+    lappend bus_ports $port
+  }
+}
+set toggle_cells [stamp_cells toggle -]
+set bus_cells [stamp_cells bus -]
+if {[llength $toggle_cells] > 0 && [llength $toggle_port] > 0} {
+  foreach {cells ports} [list $toggle_cells $toggle_port $bus_cells $bus_ports] {
+    set_max_delay -ignore_clock_latency $stamp_budget(framer_max) -from $cells -to $ports
+    set_min_delay -ignore_clock_latency $stamp_budget(framer_min) -from $cells -to $ports
+  }
+}
+
+# Merger laid out alone: event ports to the rising and falling captures and
+# to the flops that take the event. The framer's minimum is taken off the
+# minimum, because its registers lie in front of these ports.
+set capture_pins [stamp_pins [concat [stamp_cells rise -] [stamp_cells fall -]] D]
+if {[llength $capture_pins] > 0 && [llength $toggle_port] > 0} {
+  set_max_delay -ignore_clock_latency $stamp_budget(merger_toggle) -from $toggle_port \
+    -to $capture_pins
+  set_max_delay -ignore_clock_latency $stamp_budget(merger_bus) -from $bus_ports
+  set merger_min [expr {$stamp_budget(event_min) - $stamp_budget(framer_min)}]
+  set_min_delay -ignore_clock_latency $merger_min -from [concat $toggle_port $bus_ports]
+}
+
+# Whole core: event registers to the merger
+foreach port {0 1} {
+  set toggle_cells [stamp_cells toggle $port]
+  set capture_pins [stamp_pins [concat [stamp_cells rise $port] [stamp_cells fall $port]] D]
+  if {[llength $toggle_cells] == 0 || [llength $capture_pins] == 0} {
+    continue
+  }
+  set bus_cells [stamp_cells bus $port]
+  set_max_delay -ignore_clock_latency $stamp_budget(toggle_max) -from $toggle_cells \
+    -to $capture_pins
+  set_max_delay -ignore_clock_latency $stamp_budget(bus_max) -from $bus_cells \
+    -to [get_clocks clk]
+  foreach {cells to} [list $toggle_cells $capture_pins $bus_cells [get_clocks clk]] {
+    set_min_delay -ignore_clock_latency $stamp_budget(event_min) -from $cells -to $to
   }
 }

@@ -9,6 +9,7 @@ from pathlib import Path
 
 CLOCKS = ["clk", "rx_clk0", "rx_clk1", "dmtd_clk", "pclk"]
 CORNERS = ["WC", "BC"]
+STAMP = re.compile(r"^stamp (\S+) (\S+) (WC|BC) (none|-?\d+\.\d) (-?\d+\.\d) (PASS|FAIL)$")
 
 
 def synth(out):
@@ -62,8 +63,16 @@ def layout(out, unit):
             return None, f"missing report: {needed.name}"
 
     figures = {}
+    stamps = []
+    expected = None
     for line in signoff.read_text().splitlines():
-        if match := re.match(r"^nets (\d+) unrouted (\d+)$", line):
+        if match := re.match(r"^stamp expected (\d+)$", line):
+            expected = int(match.group(1))
+        elif match := STAMP.match(line):
+            stamps.append(match.groups())
+        elif line.startswith("stamp "):
+            return None, f"unparsed timestamp line: {line}"
+        elif match := re.match(r"^nets (\d+) unrouted (\d+)$", line):
             figures["nets"] = int(match.group(1))
             figures["unrouted"] = int(match.group(2))
         elif match := re.match(r"^cells (\d+)$", line):
@@ -83,13 +92,21 @@ def layout(out, unit):
     missing = [key for key in needed if key not in figures]
     if missing:
         return None, f"not parsed: {' '.join(missing)}"
+
+    # Timestamp nets, every expected check present
+    if expected is None:
+        return None, "no timestamp section"
+    if len(stamps) != expected:
+        return None, f"{len(stamps)} of {expected} timestamp checks reported"
+    figures["stamps"] = stamps
     return figures, None
 
 
 def pnr(out, units):
     failing = False
+    stamps = []
     print(f"{'unit':<18} {'cells':>7} {'unrouted':>8} {'drc':>5} "
-          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}")
+          f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8} {'stamp':>6}")
     for unit in units:
         figures, reason = layout(out, unit)
         if figures is None:
@@ -97,11 +114,21 @@ def pnr(out, units):
             print(f"{unit:<18} FAIL {reason}")
             continue
         slacks = [figures[f"{c}_{k}"] for k in CORNERS for c in ("setup", "hold")]
-        bad = figures["unrouted"] > 0 or figures["drc"] > 0 or min(slacks) < 0
+        stamp_bad = any(row[-1] == "FAIL" for row in figures["stamps"])
+        stamp = "-" if not figures["stamps"] else "FAIL" if stamp_bad else "pass"
+        bad = figures["unrouted"] > 0 or figures["drc"] > 0 or min(slacks) < 0 or stamp_bad
         failing |= bad
+        stamps += [(unit, *row) for row in figures["stamps"]]
         print(f"{unit:<18} {figures['cells']:>7} {figures['unrouted']:>8} {figures['drc']:>5} "
-              f"{slacks[0]:>9.1f} {slacks[1]:>8.1f} {slacks[2]:>9.1f} {slacks[3]:>8.1f}"
+              f"{slacks[0]:>9.1f} {slacks[1]:>8.1f} {slacks[2]:>9.1f} {slacks[3]:>8.1f} {stamp:>6}"
               f"{'  FAIL' if bad else ''}")
+
+    if stamps:
+        print(f"\n{'unit':<18} {'timestamp check':<16} {'port':>4} {'corner':>6} "
+              f"{'value (ps)':>10} {'bound (ps)':>10}")
+        for unit, check, port, corner, value, bound, verdict in stamps:
+            print(f"{unit:<18} {check:<16} {port:>4} {corner:>6} {value:>10} {bound:>10}"
+                  f"{'  FAIL' if verdict == 'FAIL' else ''}")
     return failing
 
 

@@ -23,6 +23,15 @@ flow() {
     WORK_HOME="$dir" NUM_CORES="$cores" "$@"
 }
 
+# Sign-off reads the project SDC beside the layout, because its timestamp
+# checks take their registers and budget from it
+signoff() {
+  local unit=$1
+  cp "$repo/syn/constraints.sdc" "$out/$unit/results/asap7/$unit/base/signoff.sdc"
+  SIGNOFF_SDC=signoff.sdc flow "$out/$unit" UNIT="$unit" run RUN_SCRIPT="$repo/syn/signoff.tcl" \
+    RUN_LOG_NAME_STEM=signoff > "$out/$unit/signoff.rpt" 2>&1
+}
+
 case $stage in
   synth)
     flow "$out" synth
@@ -33,9 +42,7 @@ case $stage in
     for unit in $units; do
       mkdir -p "$out/$unit"
       start=$(date +%s)
-      if flow "$out/$unit" UNIT="$unit" > "$out/$unit/flow.log" 2>&1 \
-        && flow "$out/$unit" UNIT="$unit" run RUN_SCRIPT="$repo/syn/signoff.tcl" \
-          RUN_LOG_NAME_STEM=signoff > "$out/$unit/signoff.rpt" 2>&1; then
+      if flow "$out/$unit" UNIT="$unit" > "$out/$unit/flow.log" 2>&1 && signoff "$unit"; then
         echo "$unit flow done in $(( $(date +%s) - start )) s"
       else
         echo "$unit flow failed after $(( $(date +%s) - start )) s, log $out/$unit/flow.log"
@@ -47,12 +54,9 @@ case $stage in
     # Times each routed unit again against the current SDC, without a new
     # layout
     for unit in $units; do
-      results="$out/$unit/results/asap7/$unit/base"
-      [ -f "$results/6_final.odb" ] || { echo "$unit has no routed layout in $out" >&2; exit 1; }
-      cp "$repo/syn/constraints.sdc" "$results/signoff.sdc"
-      SIGNOFF_SDC=signoff.sdc flow "$out/$unit" UNIT="$unit" run RUN_SCRIPT="$repo/syn/signoff.tcl" \
-        RUN_LOG_NAME_STEM=signoff > "$out/$unit/signoff.rpt" 2>&1 \
-        || echo "$unit signoff failed, log $out/$unit/signoff.rpt"
+      [ -f "$out/$unit/results/asap7/$unit/base/6_final.odb" ] \
+        || { echo "$unit has no routed layout in $out" >&2; exit 1; }
+      signoff "$unit" || echo "$unit signoff failed, log $out/$unit/signoff.rpt"
     done
     python3 "$repo/syn/report.py" pnr "$out" $units
     ;;
