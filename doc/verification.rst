@@ -885,8 +885,28 @@ stamp error and the nets between the units depend on the clock trees and
 routes of a layout of the whole core, which has not been run. Sign-off
 computes the stamp error from the clock arrivals of such a layout.
 
-The source files of every routed unit are the same at its RTL commit as at
-the release commit. The time base and the PPS unit come from
+The merger and the framer were laid out from the RTL of commit 8f2ad31 with
+the SDC of commit 0d063b3. Both routed with no violation and meet every
+bound of the timestamp nets at both corners, as the following table gives
+(figures in ps, worst corner first). Their worst setup slack is the margin of
+a timestamp-net bound, 70 ps less 52.0 ps on the merger's toggle and 180 ps
+less 144.7 ps on the framer's bus, not a register-to-register path.
+
+==============================  ==============  ==============  ========
+Path                            Slow corner     Fast corner     Bound
+==============================  ==============  ==============  ========
+Merger toggle, maximum          52.0            24.3            70
+Merger toggle, minimum          2.8             -0.8            -30
+Merger bus, maximum             872.2           399.1           1,600
+Merger capture skew             21.8            8.2             40
+Framer toggle, maximum          137.6           61.0            180
+Framer toggle, minimum          123.5           57.2            30
+Framer bus, maximum             144.7           64.5            180
+Framer launch skew              -4.5            -2.9            40
+==============================  ==============  ==============  ========
+
+The source files of every other routed unit are the same at its RTL commit
+as at the current RTL. The time base and the PPS unit come from
 ``make pnr-signoff`` on layouts of earlier rounds, and the commit in their
 rows is the last change of their RTL. The servo's layout on the release RTL
 reached global routing with two cores, and its detailed routing was run
@@ -903,9 +923,13 @@ resources after global routing). At 40 % utilization its first pass ended
 with 11,203 violations at 13.4 GB, and at 25 % with 10,451 violations at a
 peak of 18.3 GB after 1 h 44 min, where global routing gave +571.2 ps setup
 and +16.7 ps hold slack. Neither run finished its later passes in the hours
-it was given beside the other runs. ``syn/config.mk`` now places the register
-file at 60 % utilization and 0.75 placement density, which is expected to
-keep the peak near 11 GB. That setting has not been run to the end.
+it was given beside the other runs. ``syn/config.mk`` places the register
+file at 60 % utilization and 0.75 placement density. At that setting, on
+the RTL of commit 03436e3 with all eight cores, global routing gave
++565.3 ps setup and +20.9 ps hold slack, and the first detailed-routing pass
+ended after 54 min with 8,403 violations at a peak of 13.6 GB. The run was
+stopped 10 % into its second pass, at 13,248 violations, to free the memory
+for the two-core CI run.
 
 The whole exchange engine passed global routing on the release RTL with
 +27.4 ps setup and +31.4 ps hold slack, using 19.1 % of the routing
@@ -937,18 +961,22 @@ but the release still lacks the following:
 
 * the finished layout of the register file and of the whole exchange engine
   (section 11.2),
+* a layout of the whole core, without which the stamp error and the nets
+  between units of the timestamp budget (section 10.5) are not measured,
 * a passing ``make regress`` on the release commit (section 11.2).
 
 11.2 Layout and Regression
 --------------------------
 
 ``make pnr`` has not finished the register file or the whole exchange engine
-(section 10.5). The register file has been started six times. Five runs at
+(section 10.5). The register file has been started seven times. Five runs at
 40 % and 25 % utilization reached detailed routing, and none finished it
 in the hours it was given beside the other work of the machine. The sixth, at the
 60 % now in ``syn/config.mk``, was stopped in floorplanning, because the
 machine's memory could hold the detailed routing of only one large unit and
-the exchange engine had passed global routing.
+the exchange engine had passed global routing. The seventh, at 60 % on the
+current RTL of the register file, was stopped in its second detailed-routing
+pass after 8,403 violations in the first.
 The exchange engine has run three times. The third run passed global
 routing and was in its fourth detailed-routing pass, with 1,050
 violations after the third, when the figures were collected. The README lists

@@ -84,8 +84,10 @@ holds the rest, and layout, the gate-level checks and the 2,000-exchange runs st
 ## Measured results
 
 The following table lists the measured figures with the make target and commit of each
-run, under the conditions of the Verification Environment, section 10. Commits after
-d2a6402 change no RTL.
+run, under the conditions of the Verification Environment, section 10. After d2a6402 the RTL
+changed in the APB slave's response path, the framer's count bus and the PPS and event
+configuration flops of builds without those features (commits f558b44 to 03436e3). Rows of
+earlier commits were not run again on that RTL.
 
 | Quantity | Target | Measured | N | S | make target | Commit |
 |----------|--------|----------|---|---|-------------|--------|
@@ -114,16 +116,17 @@ d2a6402 change no RTL.
 ## Layout
 
 The default build synthesizes to about 142,000 cells, so `make pnr` lays out the units one at a
-time from one configuration and SDC (`syn/`). Each unit's RTL at its row's commit equals its
-release RTL (Verification Environment, section 10.5).
+time from one configuration and SDC (`syn/`). Each row names the RTL commit that the unit was laid
+out from. The merger and framer rows use the SDC of commit 0d063b3 with the bounds on the
+timestamp nets, which both meet (Verification Environment, section 10.5).
 
 | Unit | RTL commit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |------|------------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
 | `wtt_pps_event` | f933538 | 1,654 | 0 | 0 | +984.2 | +58.1 | +1161.2 | +10.1 |
 | `wtt_timebase` | 5f1e889 | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
 | `wtt_ddmtd` | 47049b6 | 15,131 | 0 | 0 | +776.2 | +61.9 | +1143.4 | +27.1 |
-| `wtt_merger` | 47049b6 | 5,476 | 0 | 0 | +451.9 | +66.9 | +405.1 | +13.7 |
-| `wtt_framer` | cb38d15 | 6,922 | 0 | 0 | +886.3 | +60.2 | +1097.9 | +12.3 |
+| `wtt_merger` | 8f2ad31 | 5,477 | 0 | 0 | +18.0 | +32.8 | +45.7 | +12.9 |
+| `wtt_framer` | 8f2ad31 | 6,927 | 0 | 0 | +35.3 | +59.6 | +115.5 | +11.7 |
 | `wtt_servo` | d2a6402 | 16,630 | 0 | 0 | +145.2 | +80.9 | +944.3 | +36.4 |
 
 The register file and the whole exchange engine have no finished layout (section 11.2). Their
@@ -131,15 +134,15 @@ best figures on the release RTL, with slack from the last finished stage, are be
 
 | Unit | Cells | Last stage reached | Setup WC (ps) | Hold WC (ps) | Router violations |
 |------|-------|--------------------|---------------|--------------|-------------------|
-| `wtt_regs` | 49,705 | second detailed-routing pass at 25 % utilization (peak 18.3 GB) | +571.2 | +16.7 | 10,451 after the first pass |
+| `wtt_regs` | 49,387 | second detailed-routing pass at 60 % utilization (peak 13.6 GB), RTL of 03436e3 | +565.3 | +20.9 | 8,403 after the first pass |
 | `wtt_exchange` | 38,782 | fourth detailed-routing pass (peak 13.3 GB) | +27.4 | +31.4 | 1,050 after the third pass |
 
 ## Known issues
 
 This is not release 1.0 (section 11.1). Sections are those of the Verification Environment.
 
-- `make pnr` has not finished the register file or the whole exchange engine (section 11.2).
-- `make regress` on the release RTL (commit 08ef899) failed on `xchg_ready_order` (stimulus, corrected since), on mutant M06 for that test, and in the loop check of `master_step_bound` seeds 93 to 95, whose model has no phase-term bound (section 11.2).
+- `make pnr` has not finished the register file or the whole exchange engine, and the whole core has not been laid out, so the stamp error and the nets between units of the timestamp budget are not measured (sections 10.5, 11.2).
+- `make regress` has not run since the APB slave, framer and register-storage changes. On commit 08ef899 it failed on `xchg_ready_order` (stimulus, corrected since), on mutant M06 for that test, and in the loop check of `master_step_bound` seeds 93 to 95, whose model has no phase-term bound (section 11.2).
 - `xchg_same_cycle_stamp_followup` fails, because the ports cannot bring a SYNC stamp and its FOLLOW_UP into one cycle (section 11.3).
 - A header needs two fill words in a row, and a user K28.5 D21.4 word right after its IDLE is replaced (section 11.4).
 - A damaged user ordered set can pass the marker check, and two held-DELAY_REQ cases lack a two-node test (section 11.4).
