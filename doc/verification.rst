@@ -775,39 +775,39 @@ crossing's bounds took 1,554 s of wall time at the same load.
 10.4 CI Run Time
 ----------------
 
-The two-core figures come from ``taskset -c 0,1 bash .ci/run`` on clean
-clones with an empty HOME. Every other process of the machine was moved to
-its other six cores, where a layout run, the full regression and other
-simulations ran at a load average of 15 to 20, so each run shared the memory
-system with a loaded machine. The run of commit 56b9a3f, with the 31 entries
-of the current ``dv/landing.list`` (3,880 processor seconds), passed in
-2,944 s. The run of commit 08ef899, before ``master_freq_change`` and
-``lock_long_interval`` joined the list, passed in 2,800 s with 29 entries
-(3,406 processor seconds). Later commits change documents and message
-text only. The following table lists the steps of the run of commit
-56b9a3f, with their start and length in seconds.
+The two-core figure comes from ``taskset -c 0,1 bash .ci/run`` on a clean
+clone of commit fee7f78 with an empty HOME. Every other process of the
+machine was moved to its other six cores, where a layout run and other
+simulations ran at a load average of 12 to 20, so the run shared the memory
+system with a loaded machine. It passed in 3,318 s with the 35 entries of
+``dv/landing.list`` at that commit (4,325 processor seconds), one of them
+(``apb_presetn_traffic`` seed 84) reported as a known issue, which a later
+commit of the test corrected. Later commits change that test and documents
+only. The following table lists the steps of the
+run, with their start and length in seconds.
 
 ==============================  ==========  ==========  =======
 Step                            Start (s)   Length (s)  Result
 ==============================  ==========  ==========  =======
-Packages and tool checks        0           8           pass
-Lint                            8           10          pass
-Elaboration                     18          15          pass
-Formal proofs, in background    8           325         pass
-Bench build, N = 2^14           33          294         pass
-Bench build, N = 2^10           327         177         pass
-Tests at N = 2^14 (3 entries)   504         888         pass
-Unit benches (14 runs)          504         1,945       pass
-Tests at N = 2^10 (28 entries)  504         2,437       pass
-Loop check                      2,941       3           pass
-Whole run                       0           2,944       pass
+Packages and tool checks        0           12          pass
+Lint                            12          12          pass
+Elaboration                     24          45          pass
+Formal proofs, in background    12          416         pass
+Bench build, N = 2^14           69          360         pass
+Bench build, N = 2^10           429         210         pass
+Tests at N = 2^14 (3 entries)   639         950         pass
+Unit benches (14 runs)          639         2,120       pass
+Tests at N = 2^10 (32 entries)  639         2,675       pass
+Loop check                      3,314       4           pass
+Whole run                       0           3,318       pass
 ==============================  ==========  ==========  =======
 
 The unit benches' time is almost all the builds of the arithmetic and servo
 benches, whose 14 runs take about 110 processor seconds together. The
-longest landing entries are ``servo_one_lock`` (569 s of processor time),
-``dac_saturation``, ``marker_header_as_sync`` and ``master_freq_change``
-(496 s).
+longest landing entries are ``servo_one_lock`` (704 s of processor time),
+``dac_saturation``, ``master_freq_change`` and ``marker_header_as_sync``
+(502 s). The new APB and exchange entries take 49 processor seconds
+together.
 
 10.5 Synthesis, Layout and Gate Level
 -------------------------------------

@@ -104,9 +104,9 @@ earlier commits were not run again on that RTL.
 | Marker arrival across rx resets on random bitslips | constant to the character | -1.56 to +0.39 ps from true arrival over 50 resets, 14 and 15 bitslips | 2^10 | 2^14 | `make test TEST=latency_resets SEED=3` | 59122fa |
 | Marker protection: records over the 8-bit wrap / single-character damage / header damaged into SYNC | every record exact / refused, no mixed record | 263 records, all exact / 48 cases refused / 48 headers changed, one with a valid check, refused | 2^10 | 2^14 | `marker_seq_wrap` 81, `marker_single_char` 84, `marker_header_as_sync` 83 | 0153b08 |
 | XCHG_TIMEOUT at 0xFFFFFFFF with DELAY_RESPs lost over 2^7 sync numbers | no mixed record | 165 records judged, none mixed, three entries timed out 983,686 to 983,759 cycles after their SYNC | 2^10 | 2^14 | `make test TEST=xchg_timeout_limit SEED=88` | 8d2f4eb |
-| Per-landing CI on two cores (`taskset -c 0,1`, clean clone, empty HOME) | 60 min | 49.1 min (2,944 s), every step and all 45 runs pass, on a loaded machine (section 10.4) | | | `bash .ci/run` | 56b9a3f |
+| Per-landing CI on two cores (`taskset -c 0,1`, clean clone, empty HOME) | 60 min | 55.3 min (3,318 s), every step passes, 48 runs pass and one known issue corrected since, on a loaded machine (section 10.4) | | | `bash .ci/run` | fee7f78 |
 | Full regression: `dv/tests.list` on coverage builds, entries at N = 2^14, mutant rows | every test, mutant and log passes | 78 of 80 entries pass (`xchg_same_cycle_stamp_followup` known, `xchg_ready_order` stimulus fixed later), lines 98.0 %, branches 97.5 %, 12 of 12 cover points; mutant rows M01 to M32: 24 killed, 3 proved equivalent, none survived, M06 not run (M06 and M33 to M44 killed alone, section 10.2); loop check fails on three `master_step_bound` logs | 2^10, 2^14 | | `make regress` | 08ef899 |
-| Formal proofs | | 13 of 13 tasks pass, 325 s in the two-core CI run | | | `make formal` | 56b9a3f |
+| Formal proofs | | 13 of 13 tasks pass, 416 s in the two-core CI run | | | `make formal` | fee7f78 |
 | Two-node bench speed | | 7,436 local-clock cycles/s at a load of 22, about 20 % above the bench before | 2^10 | | `make speed` | 8df1bd9 |
 | Worst setup slack before placement, slow corner, clk | 0 ps or more | +334.4 ps (rx_clk +1175.9, dmtd_clk +1098.7, pclk +3558.2 ps), 141,907 cells | | | `make synth` | 9cbf066 |
 | Synthesized netlist from unknown state, Icarus | every output known after reset | 43 passed, 0 failed | 2^14 | | `make gl-xcheck` | 9cbf066 |
