@@ -905,6 +905,9 @@ Framer bus, maximum             144.7           64.5            180
 Framer launch skew              -4.5            -2.9            40
 ==============================  ==============  ==============  ========
 
+The DDMTD's row comes from a layout of commit 47049b6 without the bounds of
+the timestamp nets. Its layout with them on the current RTL reached detailed
+routing, with 3,521 violations after the first pass, and did not finish.
 The source files of every other routed unit are the same at its RTL commit
 as at the current RTL. The time base and the PPS unit come from
 ``make pnr-signoff`` on layouts of earlier rounds, and the commit in their
@@ -959,8 +962,8 @@ DELAY_RESP check with the hardware timeout limit, the 2,000-exchange figures
 at both ratios and the per-landing CI within 60 minutes on two cores are in,
 but the release still lacks the following:
 
-* the finished layout of the register file and of the whole exchange engine
-  (section 11.2),
+* the finished layout of the register file and of the whole exchange engine,
+  and of the DDMTD with the bounds of the timestamp nets (section 11.2),
 * a layout of the whole core, without which the stamp error and the nets
   between units of the timestamp budget (section 10.5) are not measured,
 * a passing ``make regress`` on the release commit (section 11.2).
