@@ -885,16 +885,20 @@ stamp error and the nets between the units depend on the clock trees and
 routes of a layout of the whole core, which has not been run. Sign-off
 computes the stamp error from the clock arrivals of such a layout.
 
-The merger and the framer were laid out from the RTL of commit 8f2ad31 with
-the SDC of commit 0d063b3. Both routed with no violation and meet every
-bound of the timestamp nets at both corners, as the following table gives
-(figures in ps, worst corner first). Their worst setup slack is the margin of
-a timestamp-net bound, 70 ps less 52.0 ps on the merger's toggle and 180 ps
-less 144.7 ps on the framer's bus, not a register-to-register path.
+The DDMTD, the merger and the framer were laid out from the RTL of commit
+8f2ad31 with the SDC of commit 0d063b3. All three routed with no violation
+and meet every bound of the timestamp nets at both corners, as the following
+table gives (figures in ps). Their worst setup slack is the margin of a
+timestamp-net bound (60 ps less 47.5 ps on a DDMTD sampler, 70 ps less
+52.0 ps on the merger's toggle and 180 ps less 144.7 ps on the framer's
+bus), not a register-to-register path.
 
 ==============================  ==============  ==============  ========
 Path                            Slow corner     Fast corner     Bound
 ==============================  ==============  ==============  ========
+DDMTD samplers, maximum         47.0 to 47.5    22.2 to 22.5    60
+DDMTD samplers, minimum         0.9 to 1.4      -1.6 to -1.4    -50
+DDMTD sampler difference        -0.2, +0.1      -0.1, +0.1      4
 Merger toggle, maximum          52.0            24.3            70
 Merger toggle, minimum          2.8             -0.8            -30
 Merger bus, maximum             872.2           399.1           1,600
@@ -905,9 +909,6 @@ Framer bus, maximum             144.7           64.5            180
 Framer launch skew              -4.5            -2.9            40
 ==============================  ==============  ==============  ========
 
-The DDMTD's row comes from a layout of commit 47049b6 without the bounds of
-the timestamp nets. Its layout with them on the current RTL reached detailed
-routing, with 3,521 violations after the first pass, and did not finish.
 The source files of every other routed unit are the same at its RTL commit
 as at the current RTL. The time base and the PPS unit come from
 ``make pnr-signoff`` on layouts of earlier rounds, and the commit in their
@@ -962,8 +963,8 @@ DELAY_RESP check with the hardware timeout limit, the 2,000-exchange figures
 at both ratios and the per-landing CI within 60 minutes on two cores are in,
 but the release still lacks the following:
 
-* the finished layout of the register file and of the whole exchange engine,
-  and of the DDMTD with the bounds of the timestamp nets (section 11.2),
+* the finished layout of the register file and of the whole exchange engine
+  (section 11.2),
 * a layout of the whole core, without which the stamp error and the nets
   between units of the timestamp budget (section 10.5) are not measured,
 * a passing ``make regress`` on the release commit (section 11.2).

@@ -117,15 +117,14 @@ earlier commits were not run again on that RTL.
 
 The default build synthesizes to about 142,000 cells, so `make pnr` lays out the units one at a
 time from one configuration and SDC (`syn/`). Each row names the RTL commit that the unit was laid
-out from. The merger and framer rows use the SDC of commit 0d063b3 with the bounds on the
-timestamp nets, which both meet (Verification Environment, section 10.5). The DDMTD row predates
-those bounds, and its layout with them has not finished.
+out from. The DDMTD, merger and framer rows use the SDC of commit 0d063b3 with the bounds on the
+timestamp nets, which all three meet (Verification Environment, section 10.5).
 
 | Unit | RTL commit | Cells | Unrouted nets | Router violations | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) |
 |------|------------|-------|---------------|-------------------|---------------|--------------|---------------|--------------|
 | `wtt_pps_event` | f933538 | 1,654 | 0 | 0 | +984.2 | +58.1 | +1161.2 | +10.1 |
 | `wtt_timebase` | 5f1e889 | 6,159 | 0 | 0 | +634.2 | +70.9 | +1010.1 | +14.6 |
-| `wtt_ddmtd` | 47049b6 | 15,131 | 0 | 0 | +776.2 | +61.9 | +1143.4 | +27.1 |
+| `wtt_ddmtd` | 8f2ad31 | 15,148 | 0 | 0 | +12.5 | +50.9 | +37.5 | +20.9 |
 | `wtt_merger` | 8f2ad31 | 5,477 | 0 | 0 | +18.0 | +32.8 | +45.7 | +12.9 |
 | `wtt_framer` | 8f2ad31 | 6,927 | 0 | 0 | +35.3 | +59.6 | +115.5 | +11.7 |
 | `wtt_servo` | d2a6402 | 16,630 | 0 | 0 | +145.2 | +80.9 | +944.3 | +36.4 |
@@ -142,7 +141,7 @@ best figures on the release RTL, with slack from the last finished stage, are be
 
 This is not release 1.0 (section 11.1). Sections are those of the Verification Environment.
 
-- `make pnr` has not finished the register file, the whole exchange engine or the DDMTD with the timestamp-net bounds, and the whole core has not been laid out, so the stamp error and the nets between units of the timestamp budget are not measured (sections 10.5, 11.2).
+- `make pnr` has not finished the register file or the whole exchange engine, and the whole core has not been laid out, so the stamp error and the nets between units of the timestamp budget are not measured (sections 10.5, 11.2).
 - `make regress` has not run since the APB slave, framer and register-storage changes. On commit 08ef899 it failed on `xchg_ready_order` (stimulus, corrected since), on mutant M06 for that test, and in the loop check of `master_step_bound` seeds 93 to 95, whose model has no phase-term bound (section 11.2).
 - `xchg_same_cycle_stamp_followup` fails, because the ports cannot bring a SYNC stamp and its FOLLOW_UP into one cycle (section 11.3).
 - A header needs two fill words in a row, and a user K28.5 D21.4 word right after its IDLE is replaced (section 11.4).
