@@ -4,8 +4,12 @@
 
 FORMAL_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
-.PHONY: formal
+.PHONY: formal formal-apb
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	bash $(FORMAL_DIR)/run.sh $(BUILD)/formal
+
+formal-apb:
+	@mkdir -p $(BUILD)/formal_apb
+	bash $(FORMAL_DIR)/run.sh $(BUILD)/formal_apb apb_slave

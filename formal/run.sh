@@ -5,7 +5,7 @@
 set -uo pipefail
 export TMPDIR=/tmp
 
-out="${1:?usage: run.sh <build folder>}"
+out="${1:?usage: run.sh <build folder> [apb_slave]}"
 mkdir -p "$out"
 out="$(cd "$out" && pwd)"
 cd "$(dirname "$0")"
@@ -26,6 +26,17 @@ proofs=(
   "timebase   wtt_timebase.sby   prove full widths"
   "timebase   wtt_timebase.sby   cover full widths"
 )
+
+# The APB slave proof runs alone (make formal-apb) until its cost in the
+# two-core CI run has been measured
+if [ "${2:-}" = apb_slave ]; then
+  proofs=(
+    "apb_slave  wtt_apb_slave.sby  prove both crossings, pclk at most clk/2"
+    "apb_slave  wtt_apb_slave.sby  late  both crossings, pclk at clk/2, storage answer after 5 cycles"
+    "apb_slave  wtt_apb_slave.sby  bounds both crossings, pclk at most clk/2"
+    "apb_slave  wtt_apb_slave.sby  cover both crossings, pclk at most clk/2"
+  )
+fi
 
 failed=0
 for line in "${proofs[@]}"; do

@@ -66,6 +66,7 @@ listed in the Verification Environment, section 1.7. The following table lists t
 | `make suite TEST_LIST=dv/landing.list`                | The entries of a test list without the unit benches                                                                         |
 | `make unit`                                           | Unit benches of the arithmetic, the DDMTD with the merger, and the servo                                                    |
 | `make formal`                                         | SymbiYosys proofs of the crossing, event FIFO, exchange table, master queue, tx framer and time base                        |
+| `make formal-apb`                                     | SymbiYosys proof of the APB slave and both crossings around presetn, outside CI until its two-core cost is measured        |
 | `make coverage`                                       | `make test` once on coverage builds, then line and branch coverage from `verilator_coverage` and lcov, and the cover points |
 | `make mutants`                                        | The mutant table, or the rows named by `MUTANTS=M01,M02`                                                                    |
 | `make regress`                                        | Full regression before a release and after large RTL changes: every test of `dv/tests.list`, coverage with lcov and the enforced cover points, every mutant row, `lock_full_ratio` at N = 2^14 and the loop check |
